@@ -1,0 +1,2 @@
+rtl/cand/rsy_cand.v
+rtl/cand/rsy_regs.v

@@ -1,0 +1,1 @@
+rtl/hsum/rsy_hsum.v

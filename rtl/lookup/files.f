@@ -1,0 +1,1 @@
+rtl/lookup/rsy_lookup.v

@@ -1,0 +1,1 @@
+rtl/peak/rsy_peak.v

@@ -1,0 +1,1 @@
+rtl/pref/rsy_pref.v

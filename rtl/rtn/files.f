@@ -1,0 +1,1 @@
+rtl/rtn/rsy_rtn.v

@@ -1,0 +1,1 @@
+rtl/sched/rsy_sched.v
