@@ -1,0 +1,187 @@
+=============
+Design review
+=============
+
+The architecture was reviewed against the requirements before the RTL was
+written, and the same reading was repeated on the specification later. Each
+row gives a case that failed on the plan, its severity, the fix that the
+specification now carries, and the test or run that covers it. Test names are
+entries of ``dv/tests/tests.list`` run by ``make test``. The Status column says
+whether that test has landed and passes, and the known-issues list of the
+README names every row whose test fails or has not landed.
+
+First review
+============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 18 12
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - R1
+     - A strong pulsar makes every level of one bin a candidate in the same
+       cycle, or a job runs with zero thresholds and W = 1. Five records per
+       cycle reach a FIFO that is written once per cycle with no backpressure
+       after issue, and four are lost.
+     - high
+     - The candidate FIFO holds one entry per bin with a level mask and every
+       accepted sum, is written once per cycle and drains up to one beat of
+       records per cycle.
+     - ``all_levels``, ``all_sums``
+     - pending
+   * - R2
+     - Quota 100 with zero thresholds. Once the quota runs out every candidate
+       is dropped, but credit was returned only on FIFO reads, so credit falls
+       by five per bin and issue stops for good, hanging every queue.
+     - high
+     - One credit per issued item, returned at the quota filter when the item
+       leaves without a FIFO entry.
+     - ``quota_then_ordinary`` (cycle watchdog)
+     - pending
+   * - R3
+     - Job A with W = 8 followed at once by job B with W = 1, or an issue stall
+       one cycle after B's first bin while A is being flushed. Decisions of A
+       and B fall in one cycle out of order, or B's window is split by an
+       inserted empty entry.
+     - high
+     - Every bin is decided at the same depth for every W, W masks neighbours
+       only, and empty entries enter only after a job's last item.
+     - ``back_to_back_w``
+     - pending
+   * - R4
+     - W = 8 read as eight bins on each side, so a model written from "a
+       window of up to 8 bins" disagrees with the RTL.
+     - medium
+     - W is the total width, 1 to 8, spanning k - floor(W/2) to
+       k - floor(W/2) + W - 1.
+     - ``plateau_edges``, ``random_spectra``
+     - pending
+   * - R5
+     - Quanta J and J/2 on J-bin spectra gave 60/40 instead of 67/33, because
+       a queue gained quantum only on visits where it could not pay.
+     - high
+     - A ready queue gains its quantum on every visit, and quanta are no
+       larger than the smallest spectrum.
+     - ``fairness_weights``, ``fairness_mixed``
+     - pending
+   * - R6
+     - A queue whose candidate ring cannot reserve its quota keeps gaining
+       quantum, then takes every dispatch when its host catches up, and its
+       deficit wraps.
+     - medium
+     - Only a ready queue gains. Other blocked states freeze the deficit, and
+       the deficit saturates.
+     - ``ring_blocked_release``
+     - pending
+   * - R7
+     - A descriptor fails validation while an earlier job of its queue runs.
+       Its completion was written at once, the head passed the running job's
+       slot, the host refilled it, and the running job's completion then
+       overwrote the new descriptor.
+     - high
+     - Invalid descriptors are dispatched in turn as zero-bin jobs, and a
+       queue's completions are written in dispatch order.
+     - ``invalid_behind_long``
+     - pending
+   * - R8
+     - Abort while the head descriptor read is outstanding, then re-enable.
+       The stale read returns first on the same ARID and is dispatched into
+       the new ring. An abort in the dispatch cycle let the job complete
+       normally.
+     - medium
+     - The stale read is dropped on return and abort done waits for it. Abort
+       wins over a same-cycle dispatch.
+     - ``abort_phases``
+     - pending
+   * - R9
+     - A candidate write returns SLVERR. The completion waited for an OKAY
+       last B, so it was never written and every queue stopped.
+     - medium
+     - The completion follows the job's last B whatever its response, with
+       status WRITE_ERROR.
+     - ``write_error``
+     - pending
+   * - R10
+     - A queue at zero thresholds with a large quota holds issue back while
+       its records drain, and DRR charged only bins, so the other queues lost
+       engine time without limit.
+     - medium
+     - Cycles in which issue waits for candidate credit are charged to the
+       job's queue when it ends.
+     - ``isolation``
+     - pending
+   * - R11
+     - A queue's candidate ring base or size is rewritten while its jobs are in
+       flight, which splits or misplaces records.
+     - low
+     - Ring base and size are writable only while the queue is disabled and
+       idle, with PSLVERR otherwise.
+     - ``ring_regs_busy``
+     - pending
+
+Second review
+=============
+
+These cases were found later by reading the plan and the requirements.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 18 12
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - S1
+     - A drained queue still holds a fetched descriptor. Software disables it,
+       moves its descriptor ring and enables it again, and the old descriptor
+       is dispatched into the new ring, where its completion is taken for a
+       new job. A read outstanding at the move has the same result.
+     - high
+     - An accepted descriptor-ring register write discards the held copy and
+       resets the pointers, and idle requires that no descriptor read is
+       outstanding.
+     - ``ring_move_after_drain``
+     - pending
+   * - S2
+     - A flooding queue that posts each job after the previous completion is
+       found empty at the next visit, and clearing its deficit also cancels
+       the debt charged for its flood. The other queue loses 14% of its share.
+     - medium
+     - An empty queue's deficit is cleared only when it is positive.
+     - ``isolation_sparse``
+     - pending
+   * - S3
+     - The quota is raised above the candidate ring size after the head
+       descriptor passed validation. The queue can never reserve it, no
+       INVALID completion is written, and the queue stops silently.
+     - medium
+     - The quota is checked against the ring at every scheduler visit, and an
+       invalid descriptor is ready without reserving candidate space.
+     - ``quota_raised``
+     - pending
+   * - S4
+     - A read error ends a job in the middle of a rising run of sums. The
+       cut-off bin and its neighbours are decided against absent bins, and a
+       false candidate is written.
+     - medium
+     - No record of a job is accepted from the moment its read error is
+       marked, as for abort.
+     - ``read_error_cutoff``
+     - pending
+   * - S5
+     - The fate of undispatched descriptors after an abort was undefined, so
+       the host, the model and the RTL could each skip or rerun a different
+       descriptor.
+     - medium
+     - Abort drops only the on-chip copy, and fetching resumes after enable at
+       the oldest undispatched descriptor.
+     - ``abort_resume``
+     - pending
