@@ -1,0 +1,130 @@
+include tools/tools.mk
+include syn/asap7.mk
+
+SHELL := bash
+.SHELLFLAGS := -euo pipefail -c
+.DEFAULT_GOAL := help
+
+BUILD_DIR := build
+BUILDS := large small
+JOBS ?= $(shell nproc)
+TEST_TIMEOUT ?= 1200
+SYNTH_THREADS ?= 4
+PYTHON ?= python3
+CC ?= gcc
+
+DESIGN_LIST = rtl/rsy_$(1).f
+MACRO_LIST = rtl/macros.f
+TB_LISTS = -f rtl/rsy_$(1).f -f rtl/macros.f -f dv/tb.f
+
+REGS_SV := $(BUILD_DIR)/regs/rsy_regs_h_pkg.sv
+TEST_LIST := dv/tests/tests.list
+KNOWN_LIST := dv/tests/known_failures.list
+
+VERILATOR_LINT := verilator --lint-only --quiet -Wall --default-language 1364-2005 dv/lint/verilator.vlt
+SLANG_LINT := slang -f dv/lint/slang.f
+
+COVERAGE_JOBS ?= 4
+COVERAGE_COMPILE := verilator --binary --timing --assert --coverage-line --coverage-user \
+  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -j $(COVERAGE_JOBS) \
+  {files} --top-module {top} -Mdir {build_dir} -o Vtb
+COVERAGE_RUN := {build_dir}/Vtb +verilator+seed+{seed} \
+  +verilator+coverage+file+{run_dir}/coverage.dat {options} {plusargs}
+COVERAGE_RANDOM_INIT := +verilator+rand+reset+2
+COVERAGE_TARGET := 90
+
+.PHONY: help lint test elab synth synth-small coverage formal mutants regs-sv tool-check clean
+
+help:
+	@echo "make lint         Verilator -Wall and slang on both builds"
+	@echo "make test         every line of $(TEST_LIST) in the simulator (JOBS=$(JOBS))"
+	@echo "make elab         synthesis read of both builds: no latch, loop, undriven or multiply driven net"
+	@echo "make synth        large build through synthesis at 2222 ps on ASAP7"
+	@echo "make synth-small  small build through synthesis"
+	@echo "make coverage     test list in Verilator with line and branch coverage ($(COVERAGE_TARGET)% target)"
+	@echo "make formal       every dv/formal/*/*.sby"
+	@echo "make mutants      every mutant of dv/mutants/mutants.tsv with a test (MUTANT_IDS=m03 for one)"
+	@echo "                  the table is drawn once by $(PYTHON) dv/mutants/draw.py, which only adds rows"
+	@echo "make regs-sv      sw/rsy_regs.h as the package rsy_regs_h_pkg in $(REGS_SV)"
+	@echo "make clean        remove $(BUILD_DIR)/"
+	@echo "CI runs: make lint test elab"
+
+tool-check:
+	@for tool in verilator slang $(CC) $(PYTHON) $(SIM_TOOL) $(SYNTH_TOOL); do \
+	  command -v $$tool >/dev/null || { echo "missing tool: $$tool" >&2; exit 1; }; \
+	done
+
+lint: tool-check
+	@failed=0; \
+	for build in $(BUILDS); do \
+	  echo "lint $$build: Verilator"; \
+	  $(VERILATOR_LINT) -f rtl/rsy_$$build.f -f $(MACRO_LIST) --top-module rsy_top || failed=1; \
+	  echo "lint $$build: slang"; \
+	  $(SLANG_LINT) -f rtl/rsy_$$build.f -f $(MACRO_LIST) --top rsy_top -q || failed=1; \
+	  echo "lint $$build: sw/rsy_regs.h"; \
+	  $(CC) -std=c11 -Wall -Wextra -pedantic -Werror -fsyntax-only \
+	    -DRSY_$$(echo $$build | tr a-z A-Z) -x c sw/rsy_regs.h || failed=1; \
+	done; \
+	if [ $$failed -ne 0 ]; then echo "lint: findings above" >&2; exit 1; fi; \
+	echo "lint: clean"
+
+test: tool-check regs-sv
+	$(PYTHON) dv/scripts/run_tests.py --tests $(TEST_LIST) --known $(KNOWN_LIST) \
+	  --out $(BUILD_DIR)/test --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
+	  --run '$(SIM_RUN)' --random-init '$(SIM_RANDOM_INIT)' \
+	  --files-large '$(call TB_LISTS,large)' --files-small '$(call TB_LISTS,small)'
+
+elab: tool-check
+	@failed=0; \
+	for build in $(BUILDS); do \
+	  $(ELAB) $(BUILD_DIR)/elab/$$build.log rtl/rsy_$$build.f $(MACRO_LIST) || failed=1; \
+	done; \
+	exit $$failed
+
+synth: tool-check
+	$(SYNTH) $(BUILD_DIR)/synth $(call DESIGN_LIST,large) syn/constraints.sdc $(SYNTH_THREADS) $(SYNTH_LIBS)
+
+synth-small: tool-check
+	$(SYNTH) $(BUILD_DIR)/synth-small $(call DESIGN_LIST,small) syn/constraints.sdc $(SYNTH_THREADS) $(SYNTH_LIBS)
+
+coverage: tool-check regs-sv
+	rm -rf $(BUILD_DIR)/coverage
+	status=0; \
+	$(PYTHON) dv/scripts/run_tests.py --tests $(TEST_LIST) --known $(KNOWN_LIST) \
+	  --out $(BUILD_DIR)/coverage --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
+	  --compile '$(COVERAGE_COMPILE)' --run '$(COVERAGE_RUN)' \
+	  --random-init '$(COVERAGE_RANDOM_INIT)' \
+	  --files-large '$(call TB_LISTS,large)' --files-small '$(call TB_LISTS,small)' || status=$$?; \
+	verilator_coverage --write-info $(BUILD_DIR)/coverage/merged.info $(BUILD_DIR)/coverage/*/coverage.dat; \
+	$(PYTHON) dv/scripts/coverage_summary.py $(BUILD_DIR)/coverage/merged.info \
+	  --under rtl/ --exclude rtl/macros/ --target $(COVERAGE_TARGET); \
+	exit $$status
+
+formal: tool-check
+	@command -v sby >/dev/null || { echo "missing tool: sby" >&2; exit 1; }
+	@shopt -s nullglob; proofs=(dv/formal/*/*.sby); \
+	if [ $${#proofs[@]} -eq 0 ]; then echo "formal: no proofs in dv/formal/" >&2; exit 1; fi; \
+	failed=0; \
+	for proof in "$${proofs[@]}"; do \
+	  name=$$(basename $$(dirname $$proof))_$$(basename $$proof .sby); \
+	  work=$(CURDIR)/$(BUILD_DIR)/formal/$$name; \
+	  rm -rf $$work; mkdir -p $$(dirname $$work); \
+	  if (cd $$(dirname $$proof) && sby -d $$work $$(basename $$proof) >$$work.log 2>&1) \
+	     && grep -q '^PASS' $$work/status 2>/dev/null; then \
+	    echo "PASS  $$proof"; \
+	  else \
+	    echo "FAIL  $$proof ($$(cat $$work/status 2>/dev/null || echo no status), see $$work.log)"; failed=1; \
+	  fi; \
+	done; \
+	exit $$failed
+
+mutants: tool-check regs-sv
+	$(PYTHON) dv/mutants/run.py --out $(BUILD_DIR)/mutants --timeout $(TEST_TIMEOUT) \
+	  --run '$(SIM_RUN)' --compile '$(SIM_COMPILE)' --random-init '$(SIM_RANDOM_INIT)' \
+	  --files '$(call TB_LISTS,{build})' $(MUTANT_IDS)
+
+regs-sv:
+	$(PYTHON) dv/scripts/regs_to_sv.py sw/rsy_regs.h $(REGS_SV)
+
+clean:
+	rm -rf $(BUILD_DIR)

@@ -1,0 +1,21 @@
+`verilator_config
+
+// Every module includes the whole constant set of rsy_params.vh, so most of
+// the shared RSY_ localparams are unused in any one module.
+lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'RSY_*"
+
+// The reset synchronizer flops are cleared asynchronously by rst_n and their
+// output is the asynchronous reset of the rest of the block, which is its job.
+lint_off -rule SYNCASYNCNET -file "*rtl/common/rsy_reset_sync.v"
+
+// Every peak instance emits the same item in the same cycle, so the top level
+// takes valid, slot, bin, last and nodata from level 0 only.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rsy_top.v" -match "*'peak_valid'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rsy_top.v" -match "*'peak_slot'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rsy_top.v" -match "*'peak_bin'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rsy_top.v" -match "*'peak_last'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rsy_top.v" -match "*'peak_nodata'*"
+
+// The last register-file column is padded to the 64-bit macro width, and the
+// read bits of the padding are dropped.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/rsy_ram_rf.v" -match "*'rdata_pad'*"
