@@ -1,0 +1,474 @@
+module rsy_cand_pack (
+  clk,
+  rst_n,
+  entry_valid,
+  entry_data,
+  entry_pop,
+  pack_enable,
+  burst_room,
+  sched_disp_valid,
+  sched_disp_slot,
+  sched_slot_queue,
+  sched_slot_beam,
+  sched_slot_dm,
+  regs_q_cand_base,
+  regs_q_cand_size,
+  regs_q_cand_reset,
+  pack_beat_valid,
+  pack_beat_data,
+  pack_burst_valid,
+  pack_burst_data,
+  pack_job_first
+);
+  `include "rsy_params.vh"
+
+  localparam QN = RSY_QUEUES;
+  localparam JS = RSY_JOB_SLOTS;
+  localparam LV = RSY_LEVELS;
+  localparam RPB = RSY_REC_PER_BEAT;
+  localparam RPB_W = (RPB == 4) ? 2 : 1;
+  localparam CW = 3;
+  localparam IDX_W = (LV > 4) ? 3 : 2;
+  localparam REC_W = 8 * RSY_REC_BYTES;
+  localparam BEAT_W = RSY_AXI_DW + RSY_AXI_SW;
+  localparam integer BEAT_SHIFT = (RSY_AXI_SW == 64) ? 6 : 5;
+  localparam ENTRY_W = 1 + RSY_BIN_W + LV + LV * RSY_SUM_W + 1;
+  localparam BURST_W = RSY_AXI_AW + 4 + RSY_QW + 1 + 1 + 1;
+  localparam [4:0] MAX_BEATS = 5'd16;
+  localparam [CW-1:0] RPB_COUNT = RPB;
+
+  input wire clk;
+  input wire rst_n;
+  input wire entry_valid;
+  input wire [ENTRY_W-1:0] entry_data;
+  output wire entry_pop;
+  input wire pack_enable;
+  input wire burst_room;
+  input wire sched_disp_valid;
+  input wire sched_disp_slot;
+  input wire [JS*RSY_QW-1:0] sched_slot_queue;
+  input wire [JS*RSY_BEAM_W-1:0] sched_slot_beam;
+  input wire [JS*RSY_DM_W-1:0] sched_slot_dm;
+  input wire [QN*RSY_AXI_AW-1:0] regs_q_cand_base;
+  input wire [QN*RSY_CSIZE_W-1:0] regs_q_cand_size;
+  input wire [QN-1:0] regs_q_cand_reset;
+  output reg pack_beat_valid;
+  output reg [BEAT_W-1:0] pack_beat_data;
+  output reg pack_burst_valid;
+  output reg [BURST_W-1:0] pack_burst_data;
+  output wire [JS*RSY_CPTR_W-1:0] pack_job_first;
+
+  // entry being expanded
+  reg cur_valid_q;
+  reg cur_slot_q;
+  reg [RSY_QW-1:0] cur_queue_q;
+  reg [RSY_BIN_W-1:0] cur_bin_q;
+  reg cur_last_q;
+  reg [CW-1:0] cur_total_q;
+  reg [CW-1:0] cur_used_q;
+  reg [CW-1:0] cur_level_q[0:LV-1];
+  reg [RSY_SUM_W-1:0] cur_sum_q[0:LV-1];
+
+  // partial beat and ring indices
+  reg part_valid_q;
+  reg [RSY_AXI_DW-1:0] part_data_q;
+  reg [RSY_AXI_SW-1:0] part_strb_q;
+  reg [RSY_CPTR_W-1:0] write_index_q[0:QN-1];
+  reg [JS-1:0] job_started_q;
+  reg [RSY_CPTR_W-1:0] job_first_q[0:JS-1];
+
+  // compact the incoming level mask into record order
+  wire in_slot;
+  wire [RSY_BIN_W-1:0] in_bin;
+  wire [LV-1:0] in_mask;
+  wire [LV*RSY_SUM_W-1:0] in_sums;
+  wire in_last;
+  reg [CW-1:0] in_total;
+  reg [CW-1:0] in_level[0:LV-1];
+  reg [RSY_SUM_W-1:0] in_sum[0:LV-1];
+
+  assign in_slot = entry_data[0];
+  assign in_bin  = entry_data[1+:RSY_BIN_W];
+  assign in_mask = entry_data[1+RSY_BIN_W+:LV];
+  assign in_sums = entry_data[1+RSY_BIN_W+LV+:LV*RSY_SUM_W];
+  assign in_last = entry_data[ENTRY_W-1];
+
+  integer level;
+  integer record;
+  always @(*) begin
+    in_total = {CW{1'b0}};
+    for (record = 0; record < LV; record = record + 1) begin
+      in_level[record] = {CW{1'b0}};
+      in_sum[record]   = {RSY_SUM_W{1'b0}};
+    end
+    for (level = 0; level < LV; level = level + 1) begin
+      if (in_mask[level]) begin
+        in_level[in_total[IDX_W-1:0]] = level[CW-1:0] + 1'b1;
+        in_sum[in_total[IDX_W-1:0]] = in_sums[level*RSY_SUM_W+:RSY_SUM_W];
+        in_total = in_total + 1'b1;
+      end
+    end
+  end
+
+  // placement into the current beat
+  wire [RSY_QW-1:0] queue;
+  wire [RSY_CPTR_W-1:0] index;
+  wire [RPB_W-1:0] position;
+  wire [CW-1:0] records_left;
+  wire [CW-1:0] beat_room;
+  wire [CW-1:0] place;
+  wire [CW-1:0] room_after;
+  wire merge;
+  wire [CW-1:0] merge_place;
+  wire merge_done;
+  wire [CW-1:0] total_place;
+  wire beat_full;
+  wire entry_done;
+  wire job_end;
+  wire [RSY_BEAM_W-1:0] beam;
+  wire [RSY_DM_W-1:0] dm;
+  wire step;
+  wire emit_beat;
+  wire emit_token;
+  reg [RSY_AXI_DW-1:0] merged_data;
+  reg [RSY_AXI_SW-1:0] merged_strb;
+
+  assign queue = cur_queue_q;
+  assign beam = sched_slot_beam[cur_slot_q*RSY_BEAM_W+:RSY_BEAM_W];
+  assign dm = sched_slot_dm[cur_slot_q*RSY_DM_W+:RSY_DM_W];
+  assign index = write_index_q[queue];
+  assign position = index[RPB_W-1:0];
+  assign records_left = cur_total_q - cur_used_q;
+  assign beat_room = RPB_COUNT - {{(CW - RPB_W) {1'b0}}, position};
+  assign place = (records_left < beat_room) ? records_left : beat_room;
+  assign entry_done = (records_left == place);
+  assign step = cur_valid_q && pack_enable;
+
+  // the next entry of the same job fills the rest of the beat in the same cycle
+  assign room_after = beat_room - place;
+  assign merge = step && entry_done && !cur_last_q && (room_after != {CW{1'b0}}) && entry_valid;
+  assign merge_place = !merge ? {CW{1'b0}} : (in_total < room_after) ? in_total : room_after;
+  assign merge_done = merge && (in_total == merge_place);
+  assign total_place = place + merge_place;
+  assign beat_full = (total_place == beat_room);
+  assign job_end = entry_done && (cur_last_q || (merge_done && in_last));
+
+  // a partial beat waits for the next entry of its job and is sent only at the job end
+  assign emit_beat = step && (beat_full || (job_end && (part_valid_q || (total_place != 0))));
+  assign emit_token = step && job_end && !emit_beat;
+
+  integer slot_position;
+  integer record_index;
+  reg [IDX_W-1:0] pick;
+  reg [IDX_W-1:0] merge_pick;
+  reg [CW-1:0] pick_level;
+  reg [RSY_SUM_W-1:0] pick_sum;
+  reg [RSY_BIN_W-1:0] pick_bin;
+  wire [CW-1:0] position_wide;
+  wire [CW-1:0] position_end;
+  wire [CW-1:0] merge_end;
+
+  assign position_wide = {{(CW - RPB_W) {1'b0}}, position};
+  assign position_end = position_wide + place;
+  assign merge_end = position_end + merge_place;
+
+  always @(*) begin
+    merged_data = part_valid_q ? part_data_q : {RSY_AXI_DW{1'b0}};
+    merged_strb = part_valid_q ? part_strb_q : {RSY_AXI_SW{1'b0}};
+    for (slot_position = 0; slot_position < RPB; slot_position = slot_position + 1) begin
+      pick = cur_used_q[IDX_W-1:0] + slot_position[IDX_W-1:0] - position_wide[IDX_W-1:0];
+      merge_pick = slot_position[IDX_W-1:0] - position_end[IDX_W-1:0];
+      pick_level = {CW{1'b0}};
+      pick_sum = {RSY_SUM_W{1'b0}};
+      pick_bin = cur_bin_q;
+      for (record_index = 0; record_index < LV; record_index = record_index + 1) begin
+        if (slot_position[CW-1:0] < position_end) begin
+          if (pick == record_index[IDX_W-1:0]) begin
+            pick_level = cur_level_q[record_index];
+            pick_sum   = cur_sum_q[record_index];
+          end
+        end else if (merge_pick == record_index[IDX_W-1:0]) begin
+          pick_level = in_level[record_index];
+          pick_sum   = in_sum[record_index];
+          pick_bin   = in_bin;
+        end
+      end
+      if ((slot_position[CW-1:0] >= position_wide) && (slot_position[CW-1:0] < merge_end)) begin
+        merged_data[slot_position*REC_W+:REC_W] = {
+          21'd0,
+          pick_level,
+          4'd0,
+          {(4 - RSY_QW) {1'b0}},
+          queue,
+          dm,
+          beam,
+          {(32 - RSY_SUM_W) {1'b0}},
+          pick_sum,
+          {(32 - RSY_BIN_W) {1'b0}},
+          pick_bin
+        };
+        merged_strb[slot_position*RSY_REC_BYTES+:RSY_REC_BYTES] = {RSY_REC_BYTES{1'b1}};
+      end
+    end
+  end
+
+  assign entry_pop = entry_valid && (!cur_valid_q || (step && entry_done));
+
+  // expansion state
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_valid_q <= 1'b0;
+      cur_slot_q <= 1'b0;
+      cur_queue_q <= {RSY_QW{1'b0}};
+      cur_bin_q <= {RSY_BIN_W{1'b0}};
+      cur_last_q <= 1'b0;
+      cur_total_q <= {CW{1'b0}};
+      cur_used_q <= {CW{1'b0}};
+      part_valid_q <= 1'b0;
+    end else begin
+      if (entry_pop) begin
+        cur_valid_q <= !merge_done;
+        cur_slot_q  <= in_slot;
+        cur_queue_q <= sched_slot_queue[in_slot*RSY_QW+:RSY_QW];
+        cur_bin_q   <= in_bin;
+        cur_last_q  <= in_last;
+        cur_total_q <= in_total;
+        cur_used_q  <= merge_place;
+      end else if (step && entry_done) begin
+        cur_valid_q <= 1'b0;
+      end else if (step) begin
+        cur_used_q <= cur_used_q + place;
+      end
+
+      if (step) begin
+        part_valid_q <= !emit_beat && (part_valid_q || (total_place != 0));
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (entry_pop) begin
+      for (record = 0; record < LV; record = record + 1) begin
+        cur_level_q[record] <= in_level[record];
+        cur_sum_q[record]   <= in_sum[record];
+      end
+    end
+    if (step) begin
+      part_data_q <= merged_data;
+      part_strb_q <= merged_strb;
+    end
+  end
+
+  // ring write index per queue
+  genvar queue_index;
+  generate
+    for (queue_index = 0; queue_index < QN; queue_index = queue_index + 1) begin : g_index
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          write_index_q[queue_index] <= {RSY_CPTR_W{1'b0}};
+        end else if (regs_q_cand_reset[queue_index]) begin
+          write_index_q[queue_index] <= {RSY_CPTR_W{1'b0}};
+        end else if (step && (queue == queue_index)) begin
+          write_index_q[queue_index] <= write_index_q[queue_index] + {{(RSY_CPTR_W - CW) {1'b0}}, total_place};
+        end
+      end
+    end
+  endgenerate
+
+  // first record index of each job
+  genvar slot;
+  generate
+    for (slot = 0; slot < JS; slot = slot + 1) begin : g_first
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          job_started_q[slot] <= 1'b0;
+          job_first_q[slot]   <= {RSY_CPTR_W{1'b0}};
+        end else if (sched_disp_valid && (sched_disp_slot == slot)) begin
+          job_started_q[slot] <= 1'b0;
+        end else if (step && (cur_slot_q == slot) && !job_started_q[slot]) begin
+          job_started_q[slot] <= 1'b1;
+          job_first_q[slot]   <= index;
+        end
+      end
+      assign pack_job_first[slot*RSY_CPTR_W+:RSY_CPTR_W] = job_first_q[slot];
+    end
+  endgenerate
+
+  // emit stage
+  reg emit_valid_q;
+  reg emit_token_q;
+  reg [RSY_AXI_DW-1:0] emit_data_q;
+  reg [RSY_AXI_SW-1:0] emit_strb_q;
+  reg [RSY_QW-1:0] emit_queue_q;
+  reg emit_slot_q;
+  reg [RSY_CPTR_W-1:0] emit_ring_q;
+  reg emit_ring_end_q;
+  reg emit_flush_q;
+  reg emit_job_end_q;
+
+  wire [RSY_CSIZE_W-1:0] ring_size;
+  wire [RSY_CPTR_W-1:0] ring_mask;
+  wire [RSY_CPTR_W-1:0] ring_index;
+
+  assign ring_size  = regs_q_cand_size[queue*RSY_CSIZE_W+:RSY_CSIZE_W];
+  assign ring_mask  = ~({RSY_CPTR_W{1'b1}} << ring_size);
+  assign ring_index = index & ring_mask;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      emit_valid_q <= 1'b0;
+      emit_token_q <= 1'b0;
+      emit_queue_q <= {RSY_QW{1'b0}};
+      emit_slot_q <= 1'b0;
+      emit_ring_q <= {RSY_CPTR_W{1'b0}};
+      emit_ring_end_q <= 1'b0;
+      emit_flush_q <= 1'b0;
+      emit_job_end_q <= 1'b0;
+    end else begin
+      emit_valid_q <= emit_beat;
+      emit_token_q <= emit_token;
+      if (emit_beat || emit_token) begin
+        emit_queue_q <= queue;
+        emit_slot_q <= cur_slot_q;
+        emit_ring_q <= ring_index;
+        emit_ring_end_q <= ((ring_index | {{(RSY_CPTR_W - RPB_W) {1'b0}}, {RPB_W{1'b1}}}) == ring_mask);
+        emit_flush_q <= !beat_full;
+        emit_job_end_q <= job_end;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (emit_beat) begin
+      emit_data_q <= merged_data;
+      emit_strb_q <= merged_strb;
+    end
+  end
+
+  // address stage
+  reg addr_valid_q;
+  reg addr_token_q;
+  reg [RSY_AXI_DW-1:0] addr_data_q;
+  reg [RSY_AXI_SW-1:0] addr_strb_q;
+  reg [RSY_AXI_AW-1:0] addr_q;
+  reg [RSY_QW-1:0] addr_queue_q;
+  reg addr_slot_q;
+  reg addr_end_q;
+  reg addr_job_end_q;
+
+  wire [RSY_AXI_AW-1:0] ring_base;
+  wire [RSY_AXI_AW-1:0] ring_offset;
+  wire [RSY_AXI_AW-1:0] beat_addr;
+  wire page_end;
+
+  wire [RSY_AXI_AW-1:0] base_of[0:QN-1];
+
+  genvar base_queue;
+  generate
+    for (base_queue = 0; base_queue < QN; base_queue = base_queue + 1) begin : g_base
+      assign base_of[base_queue] = regs_q_cand_base[base_queue*RSY_AXI_AW+:RSY_AXI_AW];
+    end
+  endgenerate
+
+  assign ring_base = base_of[emit_queue_q];
+  assign ring_offset = {{(RSY_AXI_AW - RSY_CPTR_W) {1'b0}}, emit_ring_q} << 4;
+  assign beat_addr = (ring_base + ring_offset) & ({RSY_AXI_AW{1'b1}} << BEAT_SHIFT);
+  assign page_end = (beat_addr[11:BEAT_SHIFT] == {(12 - BEAT_SHIFT) {1'b1}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      addr_valid_q <= 1'b0;
+      addr_token_q <= 1'b0;
+      addr_q <= {RSY_AXI_AW{1'b0}};
+      addr_queue_q <= {RSY_QW{1'b0}};
+      addr_slot_q <= 1'b0;
+      addr_end_q <= 1'b0;
+      addr_job_end_q <= 1'b0;
+    end else begin
+      addr_valid_q <= emit_valid_q;
+      addr_token_q <= emit_token_q;
+      if (emit_valid_q || emit_token_q) begin
+        addr_q <= beat_addr;
+        addr_queue_q <= emit_queue_q;
+        addr_slot_q <= emit_slot_q;
+        addr_end_q <= page_end || emit_ring_end_q || emit_flush_q || emit_job_end_q;
+        addr_job_end_q <= emit_job_end_q;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (emit_valid_q) begin
+      addr_data_q <= emit_data_q;
+      addr_strb_q <= emit_strb_q;
+    end
+  end
+
+  // burst former
+  reg open_q;
+  reg [RSY_AXI_AW-1:0] open_addr_q;
+  reg [4:0] open_count_q;
+  reg [RSY_QW-1:0] open_queue_q;
+  reg open_slot_q;
+
+  wire [RSY_AXI_AW-1:0] burst_addr;
+  wire [4:0] burst_count;
+  wire close_with_beat;
+  wire close_idle;
+  wire upstream_busy;
+  wire push_marker;
+
+  assign burst_addr = open_q ? open_addr_q : addr_q;
+  assign burst_count = (open_q ? open_count_q : 5'd0) + 5'd1;
+  assign close_with_beat = addr_valid_q && (addr_end_q || (burst_count == MAX_BEATS));
+  // an open burst waits for beats while the packer still has work
+  assign upstream_busy = emit_valid_q || cur_valid_q || entry_valid;
+  assign close_idle = !addr_valid_q && open_q && (addr_token_q || (burst_room && !upstream_busy));
+  assign push_marker = addr_token_q && !open_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q <= 1'b0;
+      open_addr_q <= {RSY_AXI_AW{1'b0}};
+      open_count_q <= 5'd0;
+      open_queue_q <= {RSY_QW{1'b0}};
+      open_slot_q <= 1'b0;
+      pack_beat_valid <= 1'b0;
+      pack_burst_valid <= 1'b0;
+      pack_burst_data <= {BURST_W{1'b0}};
+    end else begin
+      pack_beat_valid  <= addr_valid_q;
+      pack_burst_valid <= close_with_beat || close_idle || push_marker;
+
+      if (addr_valid_q) begin
+        open_q <= !close_with_beat;
+        open_addr_q <= burst_addr;
+        open_count_q <= burst_count;
+        open_queue_q <= addr_queue_q;
+        open_slot_q <= addr_slot_q;
+      end else if (close_idle) begin
+        open_q <= 1'b0;
+      end
+
+      // fields: marker, job end, slot, queue, length, address
+      if (close_with_beat) begin
+        pack_burst_data <= {
+          1'b0, addr_job_end_q, addr_slot_q, addr_queue_q, burst_count[3:0] - 4'd1, burst_addr
+        };
+      end else if (close_idle) begin
+        pack_burst_data <= {
+          1'b0, addr_token_q, open_slot_q, open_queue_q, open_count_q[3:0] - 4'd1, open_addr_q
+        };
+      end else if (push_marker) begin
+        pack_burst_data <= {1'b1, 1'b1, addr_slot_q, addr_queue_q, 4'd0, {RSY_AXI_AW{1'b0}}};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (addr_valid_q) begin
+      pack_beat_data <= {addr_strb_q, addr_data_q};
+    end
+  end
+
+endmodule

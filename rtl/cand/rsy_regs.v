@@ -1,0 +1,708 @@
+module rsy_regs (
+  clk,
+  rst_n,
+  apb_psel,
+  apb_penable,
+  apb_pwrite,
+  apb_paddr,
+  apb_pwdata,
+  apb_prdata,
+  apb_pready,
+  apb_pslverr,
+  sched_q_idle,
+  sched_q_busy,
+  sched_q_drained,
+  sched_q_abort_done,
+  sched_q_desc_error,
+  pref_count_burst,
+  rtn_count_beat,
+  lkp_count_busy,
+  lkp_count_stall_lane,
+  lkp_count_stall_credit,
+  filt_count_valid,
+  filt_count_queue,
+  filt_count_bin,
+  filt_count_accept,
+  filt_count_drop_spectrum,
+  filt_count_drop_interval,
+  wr_error_valid,
+  wr_error_queue,
+  cmpl_valid,
+  cmpl_queue,
+  cmpl_records,
+  cmpl_read_error,
+  cmpl_halt,
+  cand_q_enable,
+  cand_q_drain,
+  cand_q_abort,
+  cand_q_ring_reset,
+  cand_q_desc_base,
+  cand_q_desc_size,
+  cand_q_desc_tail,
+  cand_q_quantum,
+  cand_q_quota,
+  cand_q_halt,
+  regs_q_cand_base,
+  regs_q_cand_size,
+  regs_q_cand_head,
+  regs_q_cand_tail,
+  regs_q_cand_reset,
+  regs_q_quota_interval,
+  regs_interval,
+  regs_interval_restart,
+  irq
+);
+  `include "rsy_params.vh"
+
+  localparam QN = RSY_QUEUES;
+  localparam CW = 3;
+  localparam COUNTER_W = 64;
+  localparam [31:0] ID_VALUE = {24'h525359, RSY_BUILD_ID};
+  localparam [4:0] LOG2_MAX_BINS = RSY_NBINS_W - 1;
+  localparam [7:0] BEAT_BYTES = RSY_AXI_SW;
+  localparam [3:0] QUEUE_FIELD = RSY_QUEUES;
+  localparam [3:0] LEVEL_FIELD = RSY_LEVELS;
+  localparam [7:0] HARMONIC_FIELD = RSY_H;
+  localparam [31:0] CONFIG_VALUE = {
+    BEAT_BYTES, 3'd0, LOG2_MAX_BINS, QUEUE_FIELD, LEVEL_FIELD, HARMONIC_FIELD
+  };
+
+  // global word addresses
+  localparam [13:0] WA_ID = RSY_REG_ID[15:2];
+  localparam [13:0] WA_CONFIG = RSY_REG_CONFIG[15:2];
+  localparam [13:0] WA_INTERVAL = RSY_REG_INTERVAL[15:2];
+  localparam [13:0] WA_IRQ_SUMMARY = RSY_REG_IRQ_SUMMARY[15:2];
+  localparam [13:0] WA_BUSY_LO = RSY_REG_BUSY_LO[15:2];
+  localparam [13:0] WA_BUSY_HI = RSY_REG_BUSY_HI[15:2];
+  localparam [13:0] WA_STALL_LANE_LO = RSY_REG_STALL_LANE_LO[15:2];
+  localparam [13:0] WA_STALL_LANE_HI = RSY_REG_STALL_LANE_HI[15:2];
+  localparam [13:0] WA_STALL_CREDIT_LO = RSY_REG_STALL_CREDIT_LO[15:2];
+  localparam [13:0] WA_STALL_CREDIT_HI = RSY_REG_STALL_CREDIT_HI[15:2];
+  localparam [13:0] WA_READ_BURSTS_LO = RSY_REG_READ_BURSTS_LO[15:2];
+  localparam [13:0] WA_READ_BURSTS_HI = RSY_REG_READ_BURSTS_HI[15:2];
+  localparam [13:0] WA_READ_BEATS_LO = RSY_REG_READ_BEATS_LO[15:2];
+  localparam [13:0] WA_READ_BEATS_HI = RSY_REG_READ_BEATS_HI[15:2];
+
+  // queue word offsets
+  localparam [4:0] QA_CTRL = RSY_QR_CTRL[6:2];
+  localparam [4:0] QA_STATUS = RSY_QR_STATUS[6:2];
+  localparam [4:0] QA_DESC_BASE_LO = RSY_QR_DESC_BASE_LO[6:2];
+  localparam [4:0] QA_DESC_BASE_HI = RSY_QR_DESC_BASE_HI[6:2];
+  localparam [4:0] QA_DESC_SIZE = RSY_QR_DESC_SIZE[6:2];
+  localparam [4:0] QA_DESC_TAIL = RSY_QR_DESC_TAIL[6:2];
+  localparam [4:0] QA_DESC_HEAD = RSY_QR_DESC_HEAD[6:2];
+  localparam [4:0] QA_QUANTUM = RSY_QR_QUANTUM[6:2];
+  localparam [4:0] QA_CAND_BASE_LO = RSY_QR_CAND_BASE_LO[6:2];
+  localparam [4:0] QA_CAND_BASE_HI = RSY_QR_CAND_BASE_HI[6:2];
+  localparam [4:0] QA_CAND_SIZE = RSY_QR_CAND_SIZE[6:2];
+  localparam [4:0] QA_CAND_HEAD = RSY_QR_CAND_HEAD[6:2];
+  localparam [4:0] QA_CAND_TAIL = RSY_QR_CAND_TAIL[6:2];
+  localparam [4:0] QA_QUOTA_SPECTRUM = RSY_QR_QUOTA_SPECTRUM[6:2];
+  localparam [4:0] QA_QUOTA_INTERVAL = RSY_QR_QUOTA_INTERVAL[6:2];
+  localparam [4:0] QA_IRQ_STATUS = RSY_QR_IRQ_STATUS[6:2];
+  localparam [4:0] QA_IRQ_ENABLE = RSY_QR_IRQ_ENABLE[6:2];
+  localparam [4:0] QA_JOBS = RSY_QR_JOBS[6:2];
+  localparam [4:0] QA_BINS_LO = RSY_QR_BINS_LO[6:2];
+  localparam [4:0] QA_BINS_HI = RSY_QR_BINS_HI[6:2];
+  localparam [4:0] QA_RECORDS = RSY_QR_RECORDS[6:2];
+  localparam [4:0] QA_DROP_SPECTRUM = RSY_QR_DROP_SPECTRUM[6:2];
+  localparam [4:0] QA_DROP_INTERVAL = RSY_QR_DROP_INTERVAL[6:2];
+  localparam [4:0] QA_READ_ERRORS = RSY_QR_READ_ERRORS[6:2];
+  localparam [4:0] QA_WRITE_ERRORS = RSY_QR_WRITE_ERRORS[6:2];
+
+  localparam [8:0] QBLOCK_FIRST = RSY_REG_QBASE[15:7];
+
+  input wire clk;
+  input wire rst_n;
+  input wire apb_psel;
+  input wire apb_penable;
+  input wire apb_pwrite;
+  // bits 1:0 of the address are ignored
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [RSY_APB_AW-1:0] apb_paddr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [RSY_APB_DW-1:0] apb_pwdata;
+  output wire [RSY_APB_DW-1:0] apb_prdata;
+  output wire apb_pready;
+  output wire apb_pslverr;
+  input wire [QN-1:0] sched_q_idle;
+  input wire [QN-1:0] sched_q_busy;
+  input wire [QN-1:0] sched_q_drained;
+  input wire [QN-1:0] sched_q_abort_done;
+  input wire [QN-1:0] sched_q_desc_error;
+  input wire pref_count_burst;
+  input wire rtn_count_beat;
+  input wire lkp_count_busy;
+  input wire lkp_count_stall_lane;
+  input wire lkp_count_stall_credit;
+  input wire filt_count_valid;
+  input wire [RSY_QW-1:0] filt_count_queue;
+  input wire filt_count_bin;
+  input wire [CW-1:0] filt_count_accept;
+  input wire [CW-1:0] filt_count_drop_spectrum;
+  input wire [CW-1:0] filt_count_drop_interval;
+  input wire wr_error_valid;
+  input wire [RSY_QW-1:0] wr_error_queue;
+  input wire cmpl_valid;
+  input wire [RSY_QW-1:0] cmpl_queue;
+  input wire [31:0] cmpl_records;
+  input wire cmpl_read_error;
+  input wire cmpl_halt;
+  output wire [QN-1:0] cand_q_enable;
+  output wire [QN-1:0] cand_q_drain;
+  output wire [QN-1:0] cand_q_abort;
+  output wire [QN-1:0] cand_q_ring_reset;
+  output wire [QN*RSY_AXI_AW-1:0] cand_q_desc_base;
+  output wire [QN*RSY_DSIZE_W-1:0] cand_q_desc_size;
+  output wire [QN*RSY_DPTR_W-1:0] cand_q_desc_tail;
+  output wire [QN*RSY_QUANTUM_W-1:0] cand_q_quantum;
+  output wire [QN*RSY_QUOTA_W-1:0] cand_q_quota;
+  output wire [QN-1:0] cand_q_halt;
+  output wire [QN*RSY_AXI_AW-1:0] regs_q_cand_base;
+  output wire [QN*RSY_CSIZE_W-1:0] regs_q_cand_size;
+  output wire [QN*RSY_CPTR_W-1:0] regs_q_cand_head;
+  output wire [QN*RSY_CPTR_W-1:0] regs_q_cand_tail;
+  output wire [QN-1:0] regs_q_cand_reset;
+  output wire [QN*RSY_QUOTA_W-1:0] regs_q_quota_interval;
+  output wire [31:0] regs_interval;
+  output wire regs_interval_restart;
+  output wire [QN-1:0] irq;
+
+  // the high half steps in the same cycle as the low half wraps, so that neither
+  // carry chain is longer than 32 bits
+  function [COUNTER_W-1:0] count_up;
+    input [COUNTER_W-1:0] value;
+    begin
+      count_up = {value[63:32] + {31'd0, &value[31:0]}, value[31:0] + 32'd1};
+    end
+  endfunction
+
+  // apb access phases
+  reg pready_q;
+  reg pslverr_q;
+  reg [31:0] prdata_q;
+  wire access_first;
+  wire write_fire;
+  wire [13:0] word_addr;
+  wire global_hit;
+  wire [8:0] block_index;
+  wire queue_hit;
+  wire [8:0] queue_offset_wide;
+  wire [RSY_QW-1:0] queue_index;
+  wire [4:0] queue_word;
+
+  assign access_first = apb_psel && apb_penable && !pready_q;
+  assign write_fire = pready_q && apb_psel && apb_penable && apb_pwrite && !pslverr_q;
+  assign word_addr = apb_paddr[15:2];
+  assign global_hit = (apb_paddr[15:8] == 8'd0);
+  assign block_index = apb_paddr[15:7];
+  assign queue_offset_wide = block_index - QBLOCK_FIRST;
+  assign queue_hit = (block_index >= QBLOCK_FIRST) && (queue_offset_wide < QN);
+  assign queue_index = queue_offset_wide[RSY_QW-1:0];
+  assign queue_word = apb_paddr[6:2];
+
+  // global registers
+  reg [31:0] interval_q;
+  reg interval_restart_q;
+  reg [COUNTER_W-1:0] busy_count_q;
+  reg [COUNTER_W-1:0] stall_lane_count_q;
+  reg [COUNTER_W-1:0] stall_credit_count_q;
+  reg [COUNTER_W-1:0] read_burst_count_q;
+  reg [COUNTER_W-1:0] read_beat_count_q;
+  // counter events are registered once so that the 64-bit increments start from a flop
+  reg [4:0] count_events_q;
+  reg [31:0] busy_hold_q;
+  reg [31:0] stall_lane_hold_q;
+  reg [31:0] stall_credit_hold_q;
+  reg [31:0] read_burst_hold_q;
+  reg [31:0] read_beat_hold_q;
+
+  // queue registers
+  reg [QN-1:0] enable_q;
+  reg [QN-1:0] drain_q;
+  reg [QN-1:0] abort_pulse_q;
+  reg [QN-1:0] ring_reset_q;
+  reg [QN-1:0] cand_reset_q;
+  reg [QN-1:0] abort_done_q;
+  reg [QN-1:0] abort_done_seen_q;
+  reg [QN-1:0] drained_seen_q;
+  reg [QN-1:0] desc_error_seen_q;
+  reg [QN-1:0] halt_desc_q;
+  reg [QN-1:0] halt_cmpl_q;
+  reg [25:0] desc_base_lo_q[0:QN-1];
+  reg [7:0] desc_base_hi_q[0:QN-1];
+  reg [RSY_DSIZE_W-1:0] desc_size_q[0:QN-1];
+  reg [RSY_DPTR_W-1:0] desc_tail_q[0:QN-1];
+  reg [RSY_DPTR_W-1:0] desc_head_q[0:QN-1];
+  reg [RSY_QUANTUM_W-1:0] quantum_q[0:QN-1];
+  reg [25:0] cand_base_lo_q[0:QN-1];
+  reg [7:0] cand_base_hi_q[0:QN-1];
+  reg [RSY_CSIZE_W-1:0] cand_size_q[0:QN-1];
+  reg [RSY_CPTR_W-1:0] cand_head_q[0:QN-1];
+  reg [RSY_CPTR_W-1:0] cand_tail_q[0:QN-1];
+  reg [RSY_QUOTA_W-1:0] quota_spectrum_q[0:QN-1];
+  reg [RSY_QUOTA_W-1:0] quota_interval_q[0:QN-1];
+  reg [3:0] irq_status_q[0:QN-1];
+  reg [3:0] irq_enable_q[0:QN-1];
+  reg [31:0] jobs_q[0:QN-1];
+  reg [COUNTER_W-1:0] bins_q[0:QN-1];
+  reg [31:0] bins_hold_q[0:QN-1];
+  reg [31:0] records_q[0:QN-1];
+  reg [31:0] drop_spectrum_q[0:QN-1];
+  reg [31:0] drop_interval_q[0:QN-1];
+  reg [31:0] read_errors_q[0:QN-1];
+  reg [31:0] write_errors_q[0:QN-1];
+
+  wire [QN-1:0] queue_idle;
+  wire [5:0] queue_status[0:QN-1];
+  wire [QN-1:0] irq_level;
+
+  // access decode
+  reg global_mapped;
+  reg global_writable;
+  reg [31:0] global_rdata;
+  reg queue_mapped;
+  reg queue_read_only;
+  reg queue_ring_register;
+  reg queue_range_error;
+  reg [31:0] queue_rdata;
+  wire access_error;
+
+  always @(*) begin
+    global_mapped = 1'b1;
+    global_writable = 1'b0;
+    global_rdata = 32'd0;
+    case (word_addr)
+      WA_ID: global_rdata = ID_VALUE;
+      WA_CONFIG: global_rdata = CONFIG_VALUE;
+      WA_INTERVAL: begin
+        global_rdata = interval_q;
+        global_writable = 1'b1;
+      end
+      WA_IRQ_SUMMARY: global_rdata = {{(32 - QN) {1'b0}}, irq_level};
+      WA_BUSY_LO: global_rdata = busy_count_q[31:0];
+      WA_BUSY_HI: global_rdata = busy_hold_q;
+      WA_STALL_LANE_LO: global_rdata = stall_lane_count_q[31:0];
+      WA_STALL_LANE_HI: global_rdata = stall_lane_hold_q;
+      WA_STALL_CREDIT_LO: global_rdata = stall_credit_count_q[31:0];
+      WA_STALL_CREDIT_HI: global_rdata = stall_credit_hold_q;
+      WA_READ_BURSTS_LO: global_rdata = read_burst_count_q[31:0];
+      WA_READ_BURSTS_HI: global_rdata = read_burst_hold_q;
+      WA_READ_BEATS_LO: global_rdata = read_beat_count_q[31:0];
+      WA_READ_BEATS_HI: global_rdata = read_beat_hold_q;
+      default: global_mapped = 1'b0;
+    endcase
+  end
+
+  always @(*) begin
+    queue_mapped = 1'b1;
+    queue_read_only = 1'b0;
+    queue_ring_register = 1'b0;
+    queue_range_error = 1'b0;
+    queue_rdata = 32'd0;
+    case (queue_word)
+      QA_CTRL: queue_rdata = {30'd0, drain_q[queue_index], enable_q[queue_index]};
+      QA_STATUS: begin
+        queue_rdata = {26'd0, queue_status[queue_index]};
+        queue_read_only = 1'b1;
+      end
+      QA_DESC_BASE_LO: begin
+        queue_rdata = {desc_base_lo_q[queue_index], 6'd0};
+        queue_ring_register = 1'b1;
+      end
+      QA_DESC_BASE_HI: begin
+        queue_rdata = {24'd0, desc_base_hi_q[queue_index]};
+        queue_ring_register = 1'b1;
+      end
+      QA_DESC_SIZE: begin
+        queue_rdata = {{(32 - RSY_DSIZE_W) {1'b0}}, desc_size_q[queue_index]};
+        queue_ring_register = 1'b1;
+        queue_range_error = (apb_pwdata < 32'd1) || (apb_pwdata > 32'd15);
+      end
+      QA_DESC_TAIL: queue_rdata = {{(32 - RSY_DPTR_W) {1'b0}}, desc_tail_q[queue_index]};
+      QA_DESC_HEAD: begin
+        queue_rdata = {{(32 - RSY_DPTR_W) {1'b0}}, desc_head_q[queue_index]};
+        queue_read_only = 1'b1;
+      end
+      QA_QUANTUM: queue_rdata = {{(32 - RSY_QUANTUM_W) {1'b0}}, quantum_q[queue_index]};
+      QA_CAND_BASE_LO: begin
+        queue_rdata = {cand_base_lo_q[queue_index], 6'd0};
+        queue_ring_register = 1'b1;
+      end
+      QA_CAND_BASE_HI: begin
+        queue_rdata = {24'd0, cand_base_hi_q[queue_index]};
+        queue_ring_register = 1'b1;
+      end
+      QA_CAND_SIZE: begin
+        queue_rdata = {{(32 - RSY_CSIZE_W) {1'b0}}, cand_size_q[queue_index]};
+        queue_ring_register = 1'b1;
+        queue_range_error = (apb_pwdata < 32'd2) || (apb_pwdata > 32'd24);
+      end
+      QA_CAND_HEAD: queue_rdata = cand_head_q[queue_index];
+      QA_CAND_TAIL: begin
+        queue_rdata = cand_tail_q[queue_index];
+        queue_read_only = 1'b1;
+      end
+      QA_QUOTA_SPECTRUM: queue_rdata = {{(32 - RSY_QUOTA_W) {1'b0}}, quota_spectrum_q[queue_index]};
+      QA_QUOTA_INTERVAL: queue_rdata = {{(32 - RSY_QUOTA_W) {1'b0}}, quota_interval_q[queue_index]};
+      QA_IRQ_STATUS: queue_rdata = {28'd0, irq_status_q[queue_index]};
+      QA_IRQ_ENABLE: queue_rdata = {28'd0, irq_enable_q[queue_index]};
+      QA_JOBS: begin
+        queue_rdata = jobs_q[queue_index];
+        queue_read_only = 1'b1;
+      end
+      QA_BINS_LO: begin
+        queue_rdata = bins_q[queue_index][31:0];
+        queue_read_only = 1'b1;
+      end
+      QA_BINS_HI: begin
+        queue_rdata = bins_hold_q[queue_index];
+        queue_read_only = 1'b1;
+      end
+      QA_RECORDS: begin
+        queue_rdata = records_q[queue_index];
+        queue_read_only = 1'b1;
+      end
+      QA_DROP_SPECTRUM: begin
+        queue_rdata = drop_spectrum_q[queue_index];
+        queue_read_only = 1'b1;
+      end
+      QA_DROP_INTERVAL: begin
+        queue_rdata = drop_interval_q[queue_index];
+        queue_read_only = 1'b1;
+      end
+      QA_READ_ERRORS: begin
+        queue_rdata = read_errors_q[queue_index];
+        queue_read_only = 1'b1;
+      end
+      QA_WRITE_ERRORS: begin
+        queue_rdata = write_errors_q[queue_index];
+        queue_read_only = 1'b1;
+      end
+      default: queue_mapped = 1'b0;
+    endcase
+  end
+
+  assign access_error =
+      global_hit ? (!global_mapped || (apb_pwrite && !global_writable))
+    : queue_hit ? (!queue_mapped
+                   || (apb_pwrite && queue_read_only)
+                   || (apb_pwrite && queue_ring_register && !queue_idle[queue_index])
+                   || (apb_pwrite && queue_range_error))
+    : 1'b1;
+
+  // response, one wait state
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pready_q  <= 1'b0;
+      pslverr_q <= 1'b0;
+      prdata_q  <= 32'd0;
+    end else begin
+      pready_q <= access_first;
+      if (access_first) begin
+        pslverr_q <= access_error;
+        if (access_error || apb_pwrite) begin
+          prdata_q <= 32'd0;
+        end else if (global_hit) begin
+          prdata_q <= global_rdata;
+        end else begin
+          prdata_q <= queue_rdata;
+        end
+      end
+    end
+  end
+
+  assign apb_pready  = pready_q;
+  assign apb_pslverr = pready_q && pslverr_q;
+  assign apb_prdata  = prdata_q;
+
+  // global registers and counters
+  wire global_write;
+  wire global_read_lo;
+
+  assign global_write   = write_fire && global_hit;
+  assign global_read_lo = access_first && !apb_pwrite && global_hit && global_mapped;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      interval_q <= 32'd0;
+      interval_restart_q <= 1'b0;
+      count_events_q <= 5'd0;
+      busy_count_q <= {COUNTER_W{1'b0}};
+      stall_lane_count_q <= {COUNTER_W{1'b0}};
+      stall_credit_count_q <= {COUNTER_W{1'b0}};
+      read_burst_count_q <= {COUNTER_W{1'b0}};
+      read_beat_count_q <= {COUNTER_W{1'b0}};
+      busy_hold_q <= 32'd0;
+      stall_lane_hold_q <= 32'd0;
+      stall_credit_hold_q <= 32'd0;
+      read_burst_hold_q <= 32'd0;
+      read_beat_hold_q <= 32'd0;
+    end else begin
+      interval_restart_q <= global_write && (word_addr == WA_INTERVAL);
+      if (global_write && (word_addr == WA_INTERVAL)) begin
+        interval_q <= apb_pwdata;
+      end
+
+      count_events_q <= {
+        lkp_count_busy,
+        lkp_count_stall_lane,
+        lkp_count_stall_credit,
+        pref_count_burst,
+        rtn_count_beat
+      };
+      if (count_events_q[4]) begin
+        busy_count_q <= count_up(busy_count_q);
+      end
+      if (count_events_q[3]) begin
+        stall_lane_count_q <= count_up(stall_lane_count_q);
+      end
+      if (count_events_q[2]) begin
+        stall_credit_count_q <= count_up(stall_credit_count_q);
+      end
+      if (count_events_q[1]) begin
+        read_burst_count_q <= count_up(read_burst_count_q);
+      end
+      if (count_events_q[0]) begin
+        read_beat_count_q <= count_up(read_beat_count_q);
+      end
+
+      if (global_read_lo) begin
+        case (word_addr)
+          WA_BUSY_LO: busy_hold_q <= busy_count_q[63:32];
+          WA_STALL_LANE_LO: stall_lane_hold_q <= stall_lane_count_q[63:32];
+          WA_STALL_CREDIT_LO: stall_credit_hold_q <= stall_credit_count_q[63:32];
+          WA_READ_BURSTS_LO: read_burst_hold_q <= read_burst_count_q[63:32];
+          WA_READ_BEATS_LO: read_beat_hold_q <= read_beat_count_q[63:32];
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // per-queue registers
+  genvar queue;
+  generate
+    for (queue = 0; queue < QN; queue = queue + 1) begin : g_queue
+      wire selected;
+      wire write_here;
+      wire read_bins_lo;
+      wire ctrl_write;
+      wire abort_write;
+      wire desc_ring_write;
+      wire cand_ring_write;
+      wire cmpl_here;
+      wire filt_here;
+      wire abort_done_event;
+      wire desc_error_event;
+      wire drained_event;
+      wire halt_desc_next;
+      wire halt_cmpl_next;
+      wire error_event;
+      wire [3:0] irq_event;
+
+      assign selected = queue_hit && (queue_index == queue);
+      assign write_here = write_fire && selected;
+      assign read_bins_lo = access_first && !apb_pwrite && selected && (queue_word == QA_BINS_LO);
+      assign ctrl_write = write_here && (queue_word == QA_CTRL);
+      assign abort_write = ctrl_write && apb_pwdata[RSY_QC_ABORT];
+      assign desc_ring_write = write_here && ((queue_word == QA_DESC_BASE_LO)
+                                           || (queue_word == QA_DESC_BASE_HI)
+                                           || (queue_word == QA_DESC_SIZE));
+      assign cand_ring_write = write_here && ((queue_word == QA_CAND_BASE_LO)
+                                           || (queue_word == QA_CAND_BASE_HI)
+                                           || (queue_word == QA_CAND_SIZE));
+      assign cmpl_here = cmpl_valid && (cmpl_queue == queue);
+      assign filt_here = filt_count_valid && (filt_count_queue == queue);
+
+      assign abort_done_event = sched_q_abort_done[queue] && !abort_done_seen_q[queue];
+      assign drained_event = sched_q_drained[queue] && !drained_seen_q[queue];
+      // status inputs are taken on their rising edge, so that a level which outlives
+      // a clearing write does not set the bit again
+      assign desc_error_event = sched_q_desc_error[queue] && !desc_error_seen_q[queue];
+      assign halt_desc_next = desc_error_event || (halt_desc_q[queue] && !desc_ring_write);
+      assign halt_cmpl_next = (cmpl_here && cmpl_halt) || (halt_cmpl_q[queue] && !desc_ring_write);
+      assign error_event = (halt_desc_next && !halt_desc_q[queue])
+                        || (halt_cmpl_next && !halt_cmpl_q[queue]);
+      assign irq_event = {abort_done_event, drained_event, error_event, cmpl_here};
+
+      assign queue_idle[queue] = !enable_q[queue] && sched_q_idle[queue];
+      assign queue_status[queue] = {
+        halt_cmpl_q[queue],
+        halt_desc_q[queue],
+        abort_done_q[queue],
+        sched_q_drained[queue],
+        queue_idle[queue],
+        sched_q_busy[queue]
+      };
+      assign irq_level[queue] = |(irq_status_q[queue] & irq_enable_q[queue]);
+
+      // control and status
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          enable_q[queue] <= 1'b0;
+          drain_q[queue] <= 1'b0;
+          abort_pulse_q[queue] <= 1'b0;
+          ring_reset_q[queue] <= 1'b0;
+          cand_reset_q[queue] <= 1'b0;
+          abort_done_q[queue] <= 1'b0;
+          abort_done_seen_q[queue] <= 1'b0;
+          drained_seen_q[queue] <= 1'b0;
+          desc_error_seen_q[queue] <= 1'b0;
+          halt_desc_q[queue] <= 1'b0;
+          halt_cmpl_q[queue] <= 1'b0;
+          irq_status_q[queue] <= 4'd0;
+          irq_enable_q[queue] <= 4'd0;
+        end else begin
+          abort_pulse_q[queue] <= abort_write;
+          ring_reset_q[queue] <= desc_ring_write;
+          cand_reset_q[queue] <= cand_ring_write;
+          abort_done_seen_q[queue] <= sched_q_abort_done[queue];
+          drained_seen_q[queue] <= sched_q_drained[queue];
+          desc_error_seen_q[queue] <= sched_q_desc_error[queue];
+          halt_desc_q[queue] <= halt_desc_next;
+          halt_cmpl_q[queue] <= halt_cmpl_next;
+
+          if (ctrl_write) begin
+            enable_q[queue] <= apb_pwdata[RSY_QC_ENABLE];
+            drain_q[queue]  <= apb_pwdata[RSY_QC_DRAIN];
+          end
+
+          // the done event wins over a clearing write in the same cycle
+          if (abort_done_event) begin
+            abort_done_q[queue] <= 1'b1;
+          end else if (abort_write || (ctrl_write && apb_pwdata[RSY_QC_ENABLE])) begin
+            abort_done_q[queue] <= 1'b0;
+          end
+
+          if (write_here && (queue_word == QA_IRQ_STATUS)) begin
+            irq_status_q[queue] <= (irq_status_q[queue] & ~apb_pwdata[3:0]) | irq_event;
+          end else begin
+            irq_status_q[queue] <= irq_status_q[queue] | irq_event;
+          end
+          if (write_here && (queue_word == QA_IRQ_ENABLE)) begin
+            irq_enable_q[queue] <= apb_pwdata[3:0];
+          end
+        end
+      end
+
+      // ring and quota registers
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          desc_base_lo_q[queue] <= 26'd0;
+          desc_base_hi_q[queue] <= 8'd0;
+          desc_size_q[queue] <= 4'd1;
+          desc_tail_q[queue] <= {RSY_DPTR_W{1'b0}};
+          desc_head_q[queue] <= {RSY_DPTR_W{1'b0}};
+          quantum_q[queue] <= RSY_QUANTUM_RESET;
+          cand_base_lo_q[queue] <= 26'd0;
+          cand_base_hi_q[queue] <= 8'd0;
+          cand_size_q[queue] <= 5'd2;
+          cand_head_q[queue] <= {RSY_CPTR_W{1'b0}};
+          cand_tail_q[queue] <= {RSY_CPTR_W{1'b0}};
+          quota_spectrum_q[queue] <= {RSY_QUOTA_W{1'b0}};
+          quota_interval_q[queue] <= {RSY_QUOTA_W{1'b0}};
+        end else begin
+          if (write_here) begin
+            case (queue_word)
+              QA_DESC_BASE_LO: desc_base_lo_q[queue] <= apb_pwdata[31:6];
+              QA_DESC_BASE_HI: desc_base_hi_q[queue] <= apb_pwdata[7:0];
+              QA_DESC_SIZE: desc_size_q[queue] <= apb_pwdata[RSY_DSIZE_W-1:0];
+              QA_QUANTUM: quantum_q[queue] <= apb_pwdata[RSY_QUANTUM_W-1:0];
+              QA_CAND_BASE_LO: cand_base_lo_q[queue] <= apb_pwdata[31:6];
+              QA_CAND_BASE_HI: cand_base_hi_q[queue] <= apb_pwdata[7:0];
+              QA_CAND_SIZE: cand_size_q[queue] <= apb_pwdata[RSY_CSIZE_W-1:0];
+              QA_CAND_HEAD: cand_head_q[queue] <= apb_pwdata;
+              QA_QUOTA_SPECTRUM: quota_spectrum_q[queue] <= apb_pwdata[RSY_QUOTA_W-1:0];
+              QA_QUOTA_INTERVAL: quota_interval_q[queue] <= apb_pwdata[RSY_QUOTA_W-1:0];
+              default: ;
+            endcase
+          end
+
+          if (desc_ring_write) begin
+            desc_tail_q[queue] <= {RSY_DPTR_W{1'b0}};
+          end else if (write_here && (queue_word == QA_DESC_TAIL)) begin
+            desc_tail_q[queue] <= apb_pwdata[RSY_DPTR_W-1:0];
+          end
+
+          if (desc_ring_write) begin
+            desc_head_q[queue] <= {RSY_DPTR_W{1'b0}};
+          end else if (cmpl_here) begin
+            desc_head_q[queue] <= desc_head_q[queue] + 1'b1;
+          end
+
+          if (cand_ring_write) begin
+            cand_head_q[queue] <= {RSY_CPTR_W{1'b0}};
+            cand_tail_q[queue] <= {RSY_CPTR_W{1'b0}};
+          end else if (cmpl_here) begin
+            cand_tail_q[queue] <= cand_tail_q[queue] + cmpl_records;
+          end
+        end
+      end
+
+      // queue counters
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          jobs_q[queue] <= 32'd0;
+          bins_q[queue] <= {COUNTER_W{1'b0}};
+          bins_hold_q[queue] <= 32'd0;
+          records_q[queue] <= 32'd0;
+          drop_spectrum_q[queue] <= 32'd0;
+          drop_interval_q[queue] <= 32'd0;
+          read_errors_q[queue] <= 32'd0;
+          write_errors_q[queue] <= 32'd0;
+        end else begin
+          if (cmpl_here) begin
+            jobs_q[queue] <= jobs_q[queue] + 1'b1;
+          end
+          if (cmpl_here && cmpl_read_error) begin
+            read_errors_q[queue] <= read_errors_q[queue] + 1'b1;
+          end
+          if (wr_error_valid && (wr_error_queue == queue)) begin
+            write_errors_q[queue] <= write_errors_q[queue] + 1'b1;
+          end
+          if (filt_here && filt_count_bin) begin
+            bins_q[queue] <= count_up(bins_q[queue]);
+          end
+          if (filt_here) begin
+            records_q[queue] <= records_q[queue] + {{(32 - CW) {1'b0}}, filt_count_accept};
+            drop_spectrum_q[queue] <= drop_spectrum_q[queue]
+                                    + {{(32 - CW) {1'b0}}, filt_count_drop_spectrum};
+            drop_interval_q[queue] <= drop_interval_q[queue]
+                                    + {{(32 - CW) {1'b0}}, filt_count_drop_interval};
+          end
+          if (read_bins_lo) begin
+            bins_hold_q[queue] <= bins_q[queue][63:32];
+          end
+        end
+      end
+
+      // outputs
+      assign cand_q_enable[queue] = enable_q[queue];
+      assign cand_q_drain[queue] = drain_q[queue];
+      assign cand_q_abort[queue] = abort_pulse_q[queue];
+      assign cand_q_ring_reset[queue] = ring_reset_q[queue];
+      assign cand_q_desc_base[queue*RSY_AXI_AW+:RSY_AXI_AW] = {
+        desc_base_hi_q[queue], desc_base_lo_q[queue], 6'd0
+      };
+      assign cand_q_desc_size[queue*RSY_DSIZE_W+:RSY_DSIZE_W] = desc_size_q[queue];
+      assign cand_q_desc_tail[queue*RSY_DPTR_W+:RSY_DPTR_W] = desc_tail_q[queue];
+      assign cand_q_quantum[queue*RSY_QUANTUM_W+:RSY_QUANTUM_W] = quantum_q[queue];
+      assign cand_q_quota[queue*RSY_QUOTA_W+:RSY_QUOTA_W] = quota_spectrum_q[queue];
+      assign cand_q_halt[queue] = halt_cmpl_q[queue];
+      assign regs_q_cand_base[queue*RSY_AXI_AW+:RSY_AXI_AW] = {
+        cand_base_hi_q[queue], cand_base_lo_q[queue], 6'd0
+      };
+      assign regs_q_cand_size[queue*RSY_CSIZE_W+:RSY_CSIZE_W] = cand_size_q[queue];
+      assign regs_q_cand_head[queue*RSY_CPTR_W+:RSY_CPTR_W] = cand_head_q[queue];
+      assign regs_q_cand_tail[queue*RSY_CPTR_W+:RSY_CPTR_W] = cand_tail_q[queue];
+      assign regs_q_cand_reset[queue] = cand_reset_q[queue];
+      assign regs_q_quota_interval[queue*RSY_QUOTA_W+:RSY_QUOTA_W] = quota_interval_q[queue];
+      assign irq[queue] = irq_level[queue];
+    end
+  endgenerate
+
+  assign regs_interval = interval_q;
+  assign regs_interval_restart = interval_restart_q;
+
+endmodule

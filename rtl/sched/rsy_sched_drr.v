@@ -1,0 +1,402 @@
+module rsy_sched_drr (
+  clk,
+  rst_n,
+  q_enable,
+  q_drain,
+  q_halt,
+  q_abort,
+  q_abort_pending,
+  q_ring_reset,
+  q_held,
+  q_outstanding,
+  q_ring_empty,
+  q_struct_ok,
+  q_nbins,
+  q_quantum,
+  q_quota_fits,
+  q_reserve_ok,
+  slot_free,
+  charge_valid,
+  charge_slot,
+  charge_queue,
+  charge_cycles,
+  visit_valid,
+  visit_select,
+  visit_take,
+  visit_invalid,
+  disp_commit,
+  disp_cancel,
+  disp_queue,
+  disp_select,
+  q_deficit
+);
+  `include "rsy_params.vh"
+
+  localparam QN = RSY_QUEUES;
+  localparam QW = RSY_QW;
+  localparam JS = RSY_JOB_SLOTS;
+  localparam DW = RSY_DEFICIT_W;
+  localparam NW = RSY_NBINS_W;
+  localparam UW = RSY_QUANTUM_W;
+  localparam CW = RSY_CHARGE_W;
+  localparam [DW-1:0] DEFICIT_MIN = {1'b1, {(DW - 1) {1'b0}}};
+  localparam [DW-1:0] HEADROOM = 1 << 23;
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire [QN-1:0] q_enable;
+  input wire [QN-1:0] q_drain;
+  input wire [QN-1:0] q_halt;
+  input wire [QN-1:0] q_abort;
+  input wire [QN-1:0] q_abort_pending;
+  input wire [QN-1:0] q_ring_reset;
+  input wire [QN-1:0] q_held;
+  input wire [QN-1:0] q_outstanding;
+  input wire [QN-1:0] q_ring_empty;
+  input wire [QN-1:0] q_struct_ok;
+  input wire [QN*NW-1:0] q_nbins;
+  input wire [QN*UW-1:0] q_quantum;
+  input wire [QN-1:0] q_quota_fits;
+  input wire [QN-1:0] q_reserve_ok;
+  input wire slot_free;
+
+  input wire charge_valid;
+  input wire charge_slot;
+  input wire [QW-1:0] charge_queue;
+  input wire [CW-1:0] charge_cycles;
+
+  output wire visit_valid;
+  output wire [QN-1:0] visit_select;
+  output wire visit_take;
+  output wire visit_invalid;
+  output wire disp_commit;
+  output wire disp_cancel;
+  output wire [QW-1:0] disp_queue;
+  output wire [QN-1:0] disp_select;
+  output wire [QN*DW-1:0] q_deficit;
+
+  wire [QN*DW-1:0] deficit;
+
+  // visit stage 0: pick the queue and read its state
+  reg [QW-1:0] visit_ptr_q;
+  reg v1_valid_q;
+  reg [QW-1:0] v1_queue_q;
+  reg [DW-1:0] v1_deficit_q;
+  reg [UW-1:0] v1_quantum_q;
+  reg [NW-1:0] v1_nbins_q;
+  reg v1_held_q;
+
+  reg v2_valid_q;
+  reg [QW-1:0] v2_queue_q;
+  reg [QN-1:0] v2_select_q;
+  reg [DW-1:0] v2_deficit_q;
+  reg [DW-1:0] v2_sum_q;
+  reg [NW-1:0] v2_charge_q;
+  reg v2_invalid_q;
+  reg v2_held_q;
+
+  reg d_valid_q;
+  reg [QW-1:0] d_queue_q;
+  reg [QN-1:0] d_select_q;
+  reg [DW-1:0] d_deficit_q;
+
+  wire flush;
+  wire visit_open;
+  wire visit_start;
+
+  assign visit_open  = slot_free && !d_valid_q;
+  assign visit_start = visit_open && !flush;
+
+  // visit stage 1: add the quantum, saturating at quantum + 2^23, and find the charge
+  wire v1_over;
+  wire [DW-1:0] v1_quantum_ext;
+  wire [DW-1:0] v1_sum;
+  wire v1_invalid;
+  reg [QN-1:0] v1_select;
+  integer index;
+
+  assign v1_over = !v1_deficit_q[DW-1] && (v1_deficit_q > HEADROOM);
+  assign v1_quantum_ext = {{(DW - UW) {1'b0}}, v1_quantum_q};
+  assign v1_invalid = !(|(q_struct_ok & v1_select)) || !(|(q_quota_fits & v1_select));
+  assign v1_sum = v1_over ? (v1_quantum_ext + HEADROOM) : (v1_deficit_q + v1_quantum_ext);
+
+  always @(*) begin
+    v1_select = {QN{1'b0}};
+    for (index = 0; index < QN; index = index + 1) begin
+      if (v1_queue_q == index[QW-1:0]) begin
+        v1_select[index] = 1'b1;
+      end
+    end
+  end
+
+  // visit stage 2: classify and decide
+  wire sel_enable;
+  wire sel_drain;
+  wire sel_halt;
+  wire sel_abort;
+  wire sel_held;
+  wire sel_outstanding;
+  wire sel_ring_empty;
+  wire sel_reserve_ok;
+  wire v2_invalid;
+  wire v2_ready;
+  wire v2_empty;
+  wire [NW-1:0] v2_charge;
+  wire [DW:0] v2_diff;
+  wire v2_take;
+  wire v2_positive;
+  reg [DW-1:0] v2_next;
+
+  // Stage 2 reads queue state registered one cycle earlier, to keep the input
+  // delay off the subtract. An abort in that cycle still cancels at dispatch.
+  reg [QN-1:0] enable_q;
+  reg [QN-1:0] drain_q;
+  reg [QN-1:0] halt_q;
+  reg [QN-1:0] abort_q;
+  reg [QN-1:0] held_q;
+  reg [QN-1:0] outstanding_q;
+  reg [QN-1:0] ring_empty_q;
+  reg [QN-1:0] reserve_ok_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable_q <= {QN{1'b0}};
+      drain_q <= {QN{1'b0}};
+      halt_q <= {QN{1'b0}};
+      abort_q <= {QN{1'b0}};
+      held_q <= {QN{1'b0}};
+      outstanding_q <= {QN{1'b0}};
+      ring_empty_q <= {QN{1'b0}};
+      reserve_ok_q <= {QN{1'b0}};
+    end else begin
+      enable_q <= q_enable;
+      drain_q <= q_drain;
+      halt_q <= q_halt;
+      abort_q <= q_abort | q_abort_pending;
+      held_q <= q_held & ~q_abort;
+      outstanding_q <= q_outstanding;
+      ring_empty_q <= q_ring_empty;
+      reserve_ok_q <= q_reserve_ok;
+    end
+  end
+
+  assign sel_enable = |(enable_q & v2_select_q);
+  assign sel_drain = |(drain_q & v2_select_q);
+  assign sel_halt = |(halt_q & v2_select_q);
+  assign sel_abort = |(abort_q & v2_select_q);
+  assign sel_held = |(held_q & v2_select_q);
+  assign sel_outstanding = |(outstanding_q & v2_select_q);
+  assign sel_ring_empty = |(ring_empty_q & v2_select_q);
+  assign sel_reserve_ok = |(reserve_ok_q & v2_select_q);
+
+  assign v2_invalid = v2_invalid_q;
+  // a descriptor that lands after stage 0 waits for the next visit, because its bins
+  // were not sampled with the deficit
+  assign v2_ready = sel_enable && !sel_drain && !sel_halt && !sel_abort && sel_held && v2_held_q &&
+                    (v2_invalid || sel_reserve_ok);
+  assign v2_empty = sel_enable && !sel_held && !sel_outstanding && sel_ring_empty;
+  assign v2_charge = v2_charge_q;
+  assign v2_diff = {v2_sum_q[DW-1], v2_sum_q} - {{(DW + 1 - NW) {1'b0}}, v2_charge};
+  assign v2_take = v2_valid_q && v2_ready && !v2_diff[DW];
+  assign v2_positive = !v2_deficit_q[DW-1] && (v2_deficit_q != {DW{1'b0}});
+
+  always @(*) begin
+    if (v2_ready) begin
+      v2_next = v2_sum_q;
+    end else if (v2_empty && v2_positive) begin
+      v2_next = {DW{1'b0}};
+    end else begin
+      v2_next = v2_deficit_q;
+    end
+  end
+
+  assign flush = v2_take;
+
+  // dispatch stage: an abort or ring reset in this cycle cancels it
+  wire d_block;
+
+  assign d_block = |(d_select_q & (q_abort | q_abort_pending | q_ring_reset | ~q_held));
+  assign disp_commit = d_valid_q && !d_block;
+  assign disp_cancel = d_valid_q && d_block;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      visit_ptr_q <= {QW{1'b0}};
+      v1_valid_q <= 1'b0;
+      v1_queue_q <= {QW{1'b0}};
+      v1_deficit_q <= {DW{1'b0}};
+      v1_quantum_q <= {UW{1'b0}};
+      v1_nbins_q <= {NW{1'b0}};
+      v1_held_q <= 1'b0;
+      v2_valid_q <= 1'b0;
+      v2_queue_q <= {QW{1'b0}};
+      v2_select_q <= {QN{1'b0}};
+      v2_deficit_q <= {DW{1'b0}};
+      v2_sum_q <= {DW{1'b0}};
+      v2_charge_q <= {NW{1'b0}};
+      v2_invalid_q <= 1'b0;
+      v2_held_q <= 1'b0;
+      d_valid_q <= 1'b0;
+      d_queue_q <= {QW{1'b0}};
+      d_select_q <= {QN{1'b0}};
+      d_deficit_q <= {DW{1'b0}};
+    end else begin
+      if (flush) begin
+        visit_ptr_q <= v2_queue_q + 1'b1;
+      end else if (visit_start) begin
+        visit_ptr_q <= visit_ptr_q + 1'b1;
+      end
+
+      v1_valid_q <= visit_start;
+      if (visit_open) begin
+        v1_queue_q <= visit_ptr_q;
+        v1_deficit_q <= deficit[visit_ptr_q*DW+:DW];
+        v1_quantum_q <= q_quantum[visit_ptr_q*UW+:UW];
+        v1_nbins_q <= q_nbins[visit_ptr_q*NW+:NW];
+        v1_held_q <= q_held[visit_ptr_q];
+      end
+
+      v2_valid_q <= v1_valid_q && !flush;
+      if (v1_valid_q) begin
+        v2_queue_q <= v1_queue_q;
+        v2_select_q <= v1_select;
+        v2_deficit_q <= v1_deficit_q;
+        v2_sum_q <= v1_sum;
+        v2_charge_q <= v1_invalid ? {NW{1'b0}} : v1_nbins_q;
+        v2_invalid_q <= v1_invalid;
+        v2_held_q <= v1_held_q;
+      end
+
+      d_valid_q <= v2_take;
+      if (v2_take) begin
+        d_queue_q   <= v2_queue_q;
+        d_select_q  <= v2_select_q;
+        d_deficit_q <= v2_diff[DW-1:0];
+      end
+    end
+  end
+
+  // Charges wait in one entry per slot. One entry is picked per cycle and applied
+  // in the next, and only while its queue is outside the visit pipeline, because
+  // a visit would overwrite the deficit with its own copy.
+  reg [JS-1:0] pend_valid_q;
+  reg [JS*QW-1:0] pend_queue_q;
+  reg [JS*CW-1:0] pend_cycles_q;
+  reg pick_last_q;
+  reg apply_valid_q;
+  reg apply_slot_q;
+  reg [QN-1:0] apply_select_q;
+  reg [CW-1:0] apply_cycles_q;
+  reg [QN-1:0] busy;
+  reg [DW-1:0] apply_base;
+  wire [JS-1:0] pend_free;
+  wire pick_valid;
+  wire pick_slot;
+  wire [QW-1:0] pick_queue;
+  wire [QN-1:0] pick_select;
+  wire apply_valid;
+  wire [DW:0] apply_diff;
+  wire [DW-1:0] apply_result;
+
+  always @(*) begin
+    busy = v2_valid_q ? v2_select_q : {QN{1'b0}};
+    if (d_valid_q) begin
+      busy = busy | d_select_q;
+    end
+    for (index = 0; index < QN; index = index + 1) begin
+      if ((visit_open && (visit_ptr_q == index[QW-1:0])) ||
+          (v1_valid_q && (v1_queue_q == index[QW-1:0]))) begin
+        busy[index] = 1'b1;
+      end
+    end
+  end
+
+  // pick: alternate between the slots, skip the entry being applied
+  genvar slot;
+  generate
+    for (slot = 0; slot < JS; slot = slot + 1) begin : g_pend
+      assign pend_free[slot] = pend_valid_q[slot] && !(apply_valid_q && (apply_slot_q == slot[0]));
+    end
+  endgenerate
+
+  assign pick_valid  = |pend_free;
+  assign pick_slot   = pend_free[1] && (!pend_free[0] || !pick_last_q);
+  assign pick_queue  = pend_queue_q[pick_slot*QW+:QW];
+  assign pick_select = {{(QN - 1) {1'b0}}, 1'b1} << pick_queue;
+
+  // apply
+  always @(*) begin
+    apply_base = {DW{1'b0}};
+    for (index = 0; index < QN; index = index + 1) begin
+      if (apply_select_q[index]) begin
+        apply_base = apply_base | deficit[index*DW+:DW];
+      end
+    end
+  end
+
+  assign apply_valid  = apply_valid_q && !(|(apply_select_q & busy));
+  assign apply_diff   = {apply_base[DW-1], apply_base} - {{(DW + 1 - CW) {1'b0}}, apply_cycles_q};
+  assign apply_result = (apply_diff[DW] != apply_diff[DW-1]) ? DEFICIT_MIN : apply_diff[DW-1:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_valid_q <= {JS{1'b0}};
+      pend_queue_q <= {(JS * QW) {1'b0}};
+      pend_cycles_q <= {(JS * CW) {1'b0}};
+      pick_last_q <= 1'b0;
+      apply_valid_q <= 1'b0;
+      apply_slot_q <= 1'b0;
+      apply_select_q <= {QN{1'b0}};
+      apply_cycles_q <= {CW{1'b0}};
+    end else begin
+      apply_valid_q <= pick_valid;
+      if (pick_valid) begin
+        pick_last_q <= pick_slot;
+        apply_slot_q <= pick_slot;
+        apply_select_q <= pick_select;
+        apply_cycles_q <= pend_cycles_q[pick_slot*CW+:CW];
+      end
+
+      if (apply_valid) begin
+        pend_valid_q[apply_slot_q] <= 1'b0;
+      end
+      if (charge_valid) begin
+        pend_valid_q[charge_slot] <= 1'b1;
+        pend_queue_q[charge_slot*QW+:QW] <= charge_queue;
+        pend_cycles_q[charge_slot*CW+:CW] <= charge_cycles;
+      end
+    end
+  end
+
+  // deficit registers, one writer per queue and cycle
+  genvar queue;
+  generate
+    for (queue = 0; queue < QN; queue = queue + 1) begin : g_deficit
+      reg [DW-1:0] value_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          value_q <= {DW{1'b0}};
+        end else if (v2_valid_q && !v2_take && v2_select_q[queue]) begin
+          value_q <= v2_next;
+        end else if (disp_commit && d_select_q[queue]) begin
+          value_q <= d_deficit_q;
+        end else if (apply_valid && apply_select_q[queue]) begin
+          value_q <= apply_result;
+        end
+      end
+
+      assign deficit[queue*DW+:DW] = value_q;
+    end
+  endgenerate
+
+  assign visit_valid = v2_valid_q;
+  assign visit_select = v2_select_q;
+  assign visit_take = v2_take;
+  assign visit_invalid = v2_invalid;
+  assign disp_queue = d_queue_q;
+  assign disp_select = d_select_q;
+  assign q_deficit = deficit;
+
+endmodule
