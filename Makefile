@@ -32,6 +32,7 @@ COVERAGE_RUN := {build_dir}/Vtb +verilator+seed+{seed} \
   +verilator+coverage+file+{run_dir}/coverage.dat {options} {plusargs}
 COVERAGE_RANDOM_INIT := +verilator+rand+reset+2
 COVERAGE_TARGET := 90
+FORMAL_TIMEOUT ?= 1800
 
 .PHONY: help lint test elab synth synth-small coverage formal mutants regs-sv tool-check clean
 
@@ -109,11 +110,12 @@ formal: tool-check
 	  name=$$(basename $$(dirname $$proof))_$$(basename $$proof .sby); \
 	  work=$(CURDIR)/$(BUILD_DIR)/formal/$$name; \
 	  rm -rf $$work; mkdir -p $$(dirname $$work); \
-	  if (cd $$(dirname $$proof) && sby -d $$work $$(basename $$proof) >$$work.log 2>&1) \
+	  if (cd $$(dirname $$proof) && timeout $(FORMAL_TIMEOUT) sby -d $$work $$(basename $$proof) >$$work.log 2>&1) \
 	     && grep -q '^PASS' $$work/status 2>/dev/null; then \
 	    echo "PASS  $$proof"; \
 	  else \
-	    echo "FAIL  $$proof ($$(cat $$work/status 2>/dev/null || echo no status), see $$work.log)"; failed=1; \
+	    echo "FAIL  $$proof ($$(cat $$work/status 2>/dev/null || echo no result within $(FORMAL_TIMEOUT) s), see $$work.log)"; \
+	    failed=1; \
 	  fi; \
 	done; \
 	exit $$failed
