@@ -148,7 +148,7 @@ module rsy_sched_drr (
   wire v2_positive;
   reg [DW-1:0] v2_next;
 
-  // Stage 2 reads queue state registered one cycle earlier, to keep the input
+  // stage 2 reads queue state registered one cycle earlier, to keep the input
   // delay off the subtract. An abort in that cycle still cancels at dispatch.
   reg [QN-1:0] enable_q;
   reg [QN-1:0] drain_q;
@@ -277,7 +277,7 @@ module rsy_sched_drr (
     end
   end
 
-  // Charges wait in one entry per slot. One entry is picked per cycle and applied
+  // charges wait in one entry per slot. One entry is picked per cycle and applied
   // in the next, and only while its queue is outside the visit pipeline, because
   // a visit would overwrite the deficit with its own copy.
   reg [JS-1:0] pend_valid_q;

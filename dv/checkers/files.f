@@ -1,0 +1,1 @@
+dv/checkers/rsy_sched_chk.sv
