@@ -1,1 +1,2 @@
 dv/checkers/rsy_sched_chk.sv
+dv/checkers/rsy_cand_chk.sv

@@ -41,32 +41,6 @@ module rsy_cand_credit (
   // reservation held by each job slot
   reg [RSY_QUOTA_W-1:0] slot_reserve_q[0:JS-1];
 
-  // dispatch and release are registered before they reach the per-queue sums
-  reg disp_valid_q;
-  reg [RSY_QW-1:0] disp_queue_q;
-  reg [RSY_QUOTA_W-1:0] disp_quota_q;
-  reg release_valid_q;
-  reg [RSY_QW-1:0] release_queue_q;
-  reg [RSY_QUOTA_W-1:0] release_amount_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      disp_valid_q <= 1'b0;
-      disp_queue_q <= {RSY_QW{1'b0}};
-      disp_quota_q <= {RSY_QUOTA_W{1'b0}};
-      release_valid_q <= 1'b0;
-      release_queue_q <= {RSY_QW{1'b0}};
-      release_amount_q <= {RSY_QUOTA_W{1'b0}};
-    end else begin
-      disp_valid_q <= sched_disp_valid;
-      disp_queue_q <= sched_disp_queue;
-      disp_quota_q <= sched_disp_quota;
-      release_valid_q <= cmpl_valid;
-      release_queue_q <= cmpl_queue;
-      release_amount_q <= slot_reserve_q[cmpl_slot];
-    end
-  end
-
   integer slot;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -99,8 +73,8 @@ module rsy_cand_credit (
       wire [RSY_CPTR_W-1:0] head;
       wire [RSY_CPTR_W-1:0] tail;
       wire [USED_W:0] ring_records;
-      wire [RES_W-1:0] reserve_add;
-      wire [RES_W-1:0] reserve_sub;
+      reg [RES_W-1:0] reserve_add_q;
+      reg [RES_W-1:0] reserve_sub_q;
       wire changed;
       wire dispatch_here;
 
@@ -110,14 +84,13 @@ module rsy_cand_credit (
       assign tail = regs_q_cand_tail[queue*RSY_CPTR_W+:RSY_CPTR_W];
       assign ring_records = {{USED_W{1'b0}}, 1'b1} << size;
       assign dispatch_here = sched_disp_valid && (sched_disp_queue == queue);
-      assign reserve_add = (disp_valid_q && (disp_queue_q == queue)) ? {2'b00, disp_quota_q} : {RES_W{1'b0}};
-      assign reserve_sub = (release_valid_q && (release_queue_q == queue)) ? {2'b00, release_amount_q}
-                         : {RES_W{1'b0}};
       assign changed = (quota != quota_seen_q) || (size != size_seen_q) || (head != head_seen_q);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           reserved_q <= {RES_W{1'b0}};
+          reserve_add_q <= {RES_W{1'b0}};
+          reserve_sub_q <= {RES_W{1'b0}};
           used_q <= {USED_W{1'b0}};
           fits_q <= 1'b0;
           settle_q <= 3'b000;
@@ -125,7 +98,11 @@ module rsy_cand_credit (
           size_seen_q <= {RSY_CSIZE_W{1'b0}};
           head_seen_q <= {RSY_CPTR_W{1'b0}};
         end else begin
-          reserved_q <= reserved_q + reserve_add - reserve_sub;
+          // dispatch and release are registered per queue before they reach the sum
+          reserve_add_q <= dispatch_here ? {2'b00, sched_disp_quota} : {RES_W{1'b0}};
+          reserve_sub_q <= (cmpl_valid && (cmpl_queue == queue)) ? {2'b00, slot_reserve_q[cmpl_slot]}
+                                                                 : {RES_W{1'b0}};
+          reserved_q <= reserved_q + reserve_add_q - reserve_sub_q;
           used_q <= {2'b00, tail - head} + {{(USED_W - RES_W) {1'b0}}, reserved_q};
           fits_q <= ({1'b0, used_q} + {{(USED_W + 1 - RSY_QUOTA_W) {1'b0}}, quota}) <= ring_records;
           settle_q <= {settle_q[1:0], dispatch_here || changed};

@@ -199,26 +199,25 @@ module rsy_cand_filter (
   generate
     for (queue = 0; queue < QN; queue = queue + 1) begin : g_room
       wire [RSY_QUOTA_W-1:0] quota_now;
-      wire signed [ROOM_W-1:0] quota_delta;
+      reg signed [ROOM_W-1:0] quota_delta_q;
       wire signed [ROOM_W-1:0] used_now;
       wire signed [ROOM_W-1:0] room_next;
       wire signed [ROOM_W-1:0] room_base;
       wire [CW-1:0] used_count;
-      reg [CW-1:0] small_after[0:LV];
+      reg [CW-1:0] small_after[0:(1<<CW)-1];
       integer used;
 
       assign quota_now = regs_q_quota_interval[queue*RSY_QUOTA_W+:RSY_QUOTA_W];
-      assign quota_delta = $signed({3'b000, quota_now}) - $signed({3'b000, quota_seen_q[queue]});
       assign used_now = (item_queue_s1 == queue) ? $signed(
         {{(ROOM_W - CW) {1'b0}}, accept_count}
       ) : {ROOM_W{1'b0}};
-      assign room_next = interval_room_q[queue] + quota_delta - used_now;
-      assign room_base = interval_room_q[queue] + quota_delta;
+      assign room_next = interval_room_q[queue] + quota_delta_q - used_now;
+      assign room_base = interval_room_q[queue] + quota_delta_q;
       assign used_count = (item_queue_s1 == queue) ? accept_count : {CW{1'b0}};
 
       // the clipped room for every possible use is ready before the use is known
       always @(*) begin
-        for (used = 0; used <= LV; used = used + 1) begin
+        for (used = 0; used < (1 << CW); used = used + 1) begin
           if (room_base < $signed(used[ROOM_W-1:0])) begin
             small_after[used] = {CW{1'b0}};
           end else if (room_base >= $signed(used[ROOM_W-1:0] + LV_ROOM)) begin
@@ -233,10 +232,18 @@ module rsy_cand_filter (
         if (!rst_n) begin
           interval_room_q[queue] <= {ROOM_W{1'b0}};
           room_small_q[queue] <= {CW{1'b0}};
+          quota_delta_q <= {ROOM_W{1'b0}};
           quota_seen_q[queue] <= {RSY_QUOTA_W{1'b0}};
           quota_open_q[queue] <= 1'b1;
         end else begin
           quota_seen_q[queue] <= quota_now;
+
+          // a QUOTA_INTERVAL write moves the room by the difference a cycle later, unless the interval restarts
+          if (regs_interval_restart || interval_boundary) begin
+            quota_delta_q <= {ROOM_W{1'b0}};
+          end else begin
+            quota_delta_q <= $signed({3'b000, quota_now}) - $signed({3'b000, quota_seen_q[queue]});
+          end
           quota_open_q[queue] <= (quota_now == {RSY_QUOTA_W{1'b0}});
           if (regs_interval_restart || interval_boundary) begin
             room_small_q[queue] <= (quota_now >= LV) ? LEVEL_COUNT : quota_now[CW-1:0];
@@ -245,7 +252,8 @@ module rsy_cand_filter (
           end
           if (regs_interval_restart || interval_boundary) begin
             interval_room_q[queue] <= {3'b000, quota_now};
-          end else if (room_next[ROOM_W-1] && (room_next[ROOM_W-2:ROOM_W-3] != 2'b11)) begin
+          end else if (interval_room_q[queue][ROOM_W-1:ROOM_W-2] == 2'b10) begin
+            // a room far below zero is pulled back to the floor from the flop, off the adder path
             interval_room_q[queue] <= ROOM_FLOOR;
           end else begin
             interval_room_q[queue] <= room_next;
@@ -262,11 +270,11 @@ module rsy_cand_filter (
       wire dispatch_here;
       wire item_here;
       wire count_here;
-      reg [CW-1:0] left_after[0:LV];
+      reg [CW-1:0] left_after[0:(1<<CW)-1];
       integer used;
 
       always @(*) begin
-        for (used = 0; used <= LV; used = used + 1) begin
+        for (used = 0; used < (1 << CW); used = used + 1) begin
           if (spectrum_left_q[slot] >= used[RSY_QUOTA_W-1:0] + LV_QUOTA) begin
             left_after[used] = LEVEL_COUNT;
           end else begin

@@ -263,13 +263,24 @@ module rsy_cand_pack (
   genvar queue_index;
   generate
     for (queue_index = 0; queue_index < QN; queue_index = queue_index + 1) begin : g_index
+      wire [RSY_CPTR_W-RPB_W-1:0] next_beat;
+      wire [RPB_W-1:0] next_position;
+
+      // a full beat carries into the beat count, which is stepped ahead of the placement
+      assign next_beat = write_index_q[queue_index][RSY_CPTR_W-1:RPB_W] + 1'b1;
+      assign next_position = position + total_place[RPB_W-1:0];
+
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           write_index_q[queue_index] <= {RSY_CPTR_W{1'b0}};
         end else if (regs_q_cand_reset[queue_index]) begin
           write_index_q[queue_index] <= {RSY_CPTR_W{1'b0}};
         end else if (step && (queue == queue_index)) begin
-          write_index_q[queue_index] <= write_index_q[queue_index] + {{(RSY_CPTR_W - CW) {1'b0}}, total_place};
+          if (beat_full) begin
+            write_index_q[queue_index] <= {next_beat, {RPB_W{1'b0}}};
+          end else begin
+            write_index_q[queue_index][RPB_W-1:0] <= next_position;
+          end
         end
       end
     end
