@@ -36,8 +36,8 @@ module rsy_lookup (
   localparam PW = RSY_P_W;
   localparam RS = RSY_RING_SLOTS;
   localparam ENTRY_W = 2 * PW + F;
-  localparam LANE_DEPTH = 8;
-  localparam LANE_DEPTH_W = 3;
+  localparam LANE_DEPTH = 4;
+  localparam LANE_DEPTH_W = 2;
   // issue register, difference, product, sum, rounding
   localparam TERM_STAGES = 5;
   localparam SIDE_W = 1 + RSY_BIN_W + 1 + 1;
