@@ -86,6 +86,11 @@ module rsy_rtn (
   reg [SW-1:0] tag_slot_q[0:TAGS-1];
   reg [TAGS-1:0] tag_job_q;
   reg [BEAT_W-1:0] tag_beat_q[0:TAGS-1];
+  reg beat_q;
+  reg [IDW-1:0] rid_q;
+  reg [1:0] rresp_q;
+  reg rlast_q;
+  reg [DW-1:0] rdata_q;
   reg [DW-1:0] data_q;
 
   wire beat;
@@ -116,16 +121,37 @@ module rsy_rtn (
 
   assign axi_rready = rready_q;
 
-  // tag lookup
-  assign beat = axi_rvalid && rready_q;
-  assign spectrum = (axi_rid[IDW-1] == 1'b0);
-  assign tag = axi_rid[TW-1:0];
+  // the beat is registered before the table is read, to keep the port away from the lookup
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_q  <= 1'b0;
+      rid_q   <= {IDW{1'b0}};
+      rresp_q <= 2'b00;
+      rlast_q <= 1'b0;
+    end else begin
+      beat_q  <= axi_rvalid && rready_q;
+      rid_q   <= axi_rid;
+      rresp_q <= axi_rresp;
+      rlast_q <= axi_rlast;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (axi_rvalid && rready_q) begin
+      rdata_q <= axi_rdata;
+    end
+  end
+
+  // tag lookup, where a beat of a tag that is not live only counts
+  assign beat = beat_q;
+  assign spectrum = (rid_q[IDW-1] == 1'b0);
+  assign tag = rid_q[TW-1:0];
   assign live = tag_live_q[tag];
   assign ring = tag_ring_q[tag];
   assign slot = tag_slot_q[tag];
   assign job = tag_job_q[tag];
   assign beat_index = tag_beat_q[tag];
-  assign error = axi_rresp[1];
+  assign error = rresp_q[1];
   assign write = beat && spectrum && live && !error && !sched_slot_kill[job];
 
   // ring r sits in pair r for r < H/2 and in pair H-1-r otherwise
@@ -145,7 +171,7 @@ module rsy_rtn (
     end else begin
       if (beat && spectrum) begin
         tag_beat_q[tag] <= beat_index + 1'b1;
-        if (axi_rlast) begin
+        if (rlast_q) begin
           tag_live_q[tag] <= 1'b0;
         end
       end
@@ -183,25 +209,25 @@ module rsy_rtn (
       rtn_wr_pair <= pair;
       rtn_wr_bank <= bank;
       rtn_wr_addr <= {upper, slot, row};
-      rtn_land_valid <= beat && spectrum && axi_rlast;
+      rtn_land_valid <= beat && spectrum && live && rlast_q;
       rtn_land_ring <= ring;
       rtn_land_slot <= slot;
       rtn_land_job <= job;
-      rtn_tag_free_valid <= beat && spectrum && axi_rlast;
+      rtn_tag_free_valid <= beat && spectrum && live && rlast_q;
       rtn_tag_free_id <= tag;
       rtn_fail_set <= (beat && spectrum && live && error) ?
           ({{(JS - 1) {1'b0}}, 1'b1} << job) : {JS{1'b0}};
       rtn_desc_valid <= beat && !spectrum;
-      rtn_desc_queue <= axi_rid[RSY_QW-1:0];
-      rtn_desc_last <= axi_rlast;
-      rtn_desc_error <= (axi_rresp != RSY_RESP_OKAY);
+      rtn_desc_queue <= rid_q[RSY_QW-1:0];
+      rtn_desc_last <= rlast_q;
+      rtn_desc_error <= (rresp_q != RSY_RESP_OKAY);
       rtn_count_beat <= beat;
     end
   end
 
   always @(posedge clk) begin
     if (beat) begin
-      data_q <= axi_rdata;
+      data_q <= rdata_q;
     end
   end
 
