@@ -1,5 +1,11 @@
 include tools/tools.mk
 include syn/asap7.mk
+include dv/unit/sched/sched.mk
+include dv/unit/datapath/datapath.mk
+include dv/unit/cand/cand.mk
+include dv/unit/pref/pref.mk
+
+UNIT_SUITES := sched datapath cand pref
 
 SHELL := bash
 .SHELLFLAGS := -euo pipefail -c
@@ -15,10 +21,10 @@ CC ?= gcc
 
 DESIGN_LIST = rtl/rsy_$(1).f
 MACRO_LIST = rtl/macros.f
-TB_LISTS = -f rtl/rsy_$(1).f -f rtl/macros.f -f dv/tb.f
+TB_LISTS = -f rtl/rsy_$(1).f -f rtl/macros.f $(REGS_SV) -f dv/tb.f
 
 REGS_SV := $(BUILD_DIR)/regs/rsy_regs_h_pkg.sv
-TEST_LIST := dv/tests/tests.list
+TEST_LIST := dv/tests/tests.list dv/tests/queue_tests.list
 KNOWN_LIST := dv/tests/known_failures.list
 
 VERILATOR_LINT := verilator --lint-only --quiet -Wall --default-language 1364-2005 dv/lint/verilator.vlt
@@ -32,9 +38,11 @@ COVERAGE_RUN := {build_dir}/Vtb +verilator+seed+{seed} \
   +verilator+coverage+file+{run_dir}/coverage.dat {options} {plusargs}
 COVERAGE_RANDOM_INIT := +verilator+rand+reset+2
 COVERAGE_TARGET := 90
+COVERAGE_LISTS := $(TEST_LIST)
+COVERAGE_PLAN := doc/verification.rst
 FORMAL_TIMEOUT ?= 1800
 
-.PHONY: help lint test elab synth synth-small coverage formal mutants regs-sv tool-check clean
+.PHONY: help lint test test-top elab synth synth-small coverage formal mutants regs-sv tool-check clean
 
 help:
 	@echo "make lint         Verilator -Wall and slang on both builds"
@@ -42,7 +50,8 @@ help:
 	@echo "make elab         synthesis read of both builds: no latch, loop, undriven or multiply driven net"
 	@echo "make synth        large build through synthesis at 2222 ps on ASAP7"
 	@echo "make synth-small  small build through synthesis"
-	@echo "make coverage     test list in Verilator with line and branch coverage ($(COVERAGE_TARGET)% target)"
+	@echo "make coverage     both test lists in Verilator: line and branch coverage ($(COVERAGE_TARGET)% target)"
+	@echo "                  and every cover point of $(COVERAGE_PLAN) hit in each build it lists"
 	@echo "make formal       every dv/formal/*/*.sby"
 	@echo "make mutants      every mutant of dv/mutants/mutants.tsv with a test (MUTANT_IDS=m03 for one)"
 	@echo "                  the table is drawn once by $(PYTHON) dv/mutants/draw.py, which only adds rows"
@@ -69,9 +78,20 @@ lint: tool-check
 	if [ $$failed -ne 0 ]; then echo "lint: findings above" >&2; exit 1; fi; \
 	echo "lint: clean"
 
+# unit benches first, then the top-level suite, then one summary line
 test: tool-check regs-sv
-	$(PYTHON) dv/scripts/run_tests.py --tests $(TEST_LIST) --known $(KNOWN_LIST) \
+	@mkdir -p $(BUILD_DIR)/test; rm -f $(BUILD_DIR)/test/*.json; status=0; \
+	for suite in $(UNIT_SUITES); do \
+	  $(MAKE) --no-print-directory test-$$suite || status=1; \
+	done; \
+	$(MAKE) --no-print-directory test-top || status=1; \
+	$(PYTHON) dv/scripts/test_summary.py $(BUILD_DIR)/test/*.json || status=1; \
+	exit $$status
+
+test-top: tool-check regs-sv
+	$(PYTHON) dv/scripts/run_tests.py $(addprefix --tests ,$(TEST_LIST)) --known $(KNOWN_LIST) \
 	  --out $(BUILD_DIR)/test --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
+	  --json $(BUILD_DIR)/test/top.json \
 	  --run '$(SIM_RUN)' --random-init '$(SIM_RANDOM_INIT)' \
 	  --files-large '$(call TB_LISTS,large)' --files-small '$(call TB_LISTS,small)'
 
@@ -90,15 +110,19 @@ synth-small: tool-check
 
 coverage: tool-check regs-sv
 	rm -rf $(BUILD_DIR)/coverage
+	mkdir -p $(BUILD_DIR)/coverage
+	cat $(COVERAGE_LISTS) > $(BUILD_DIR)/coverage/tests.list
 	status=0; \
-	$(PYTHON) dv/scripts/run_tests.py --tests $(TEST_LIST) --known $(KNOWN_LIST) \
+	$(PYTHON) dv/scripts/run_tests.py --tests $(BUILD_DIR)/coverage/tests.list --known $(KNOWN_LIST) \
 	  --out $(BUILD_DIR)/coverage --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
 	  --compile '$(COVERAGE_COMPILE)' --run '$(COVERAGE_RUN)' \
 	  --random-init '$(COVERAGE_RANDOM_INIT)' \
-	  --files-large '$(call TB_LISTS,large)' --files-small '$(call TB_LISTS,small)' || status=$$?; \
-	verilator_coverage --write-info $(BUILD_DIR)/coverage/merged.info $(BUILD_DIR)/coverage/*/coverage.dat; \
+	  --files-large '$(call TB_LISTS,large)' --files-small '$(call TB_LISTS,small)' || status=1; \
+	verilator_coverage --write-info $(BUILD_DIR)/coverage/merged.info \
+	  $(BUILD_DIR)/coverage/*/coverage.dat || status=1; \
 	$(PYTHON) dv/scripts/coverage_summary.py $(BUILD_DIR)/coverage/merged.info \
-	  --under rtl/ --exclude rtl/macros/ --target $(COVERAGE_TARGET); \
+	  --under rtl/ --exclude rtl/macros/ --target $(COVERAGE_TARGET) \
+	  --plan $(COVERAGE_PLAN) --data $(BUILD_DIR)/coverage/*/coverage.dat || status=1; \
 	exit $$status
 
 formal: tool-check

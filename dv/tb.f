@@ -6,4 +6,5 @@ dv/tb/rsy_host_if.sv
 dv/tb/rsy_host_pkg.sv
 dv/models/rsy_hbm.sv
 -f dv/checkers/files.f
+dv/tb/rsy_cover.sv
 dv/tb/rsy_tb.sv

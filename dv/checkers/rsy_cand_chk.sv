@@ -69,8 +69,16 @@ module rsy_cand_chk #(
   // apb
   a_pready_in_access :
   assert property (@(posedge clk) disable iff (!rst_n) apb_pready |-> apb_psel && apb_penable);
+  // disable iff sees the released reset at the release edge itself, while the
+  // bank's flops still see it asserted, so start checking one cycle later
+  logic out_of_reset_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) out_of_reset_q <= 1'b0;
+    else out_of_reset_q <= 1'b1;
+  end
+
   a_one_wait_state :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!out_of_reset_q)
     apb_psel && apb_penable && !apb_pready |=> apb_pready);
   a_pslverr_with_pready :
   assert property (@(posedge clk) disable iff (!rst_n) apb_pslverr |-> apb_pready);

@@ -142,7 +142,7 @@ def compile_build(build, args):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--tests", required=True)
+    parser.add_argument("--tests", required=True, action="append")
     parser.add_argument("--known", required=True)
     parser.add_argument("--out", required=True)
     parser.add_argument("--run", required=True, help="command template of one test")
@@ -159,9 +159,11 @@ def main():
     args = parser.parse_args()
     args.files = {"large": args.files_large, "small": args.files_small}
 
-    if not os.path.isfile(args.tests):
-        sys.exit(f"test list {args.tests} is missing")
-    tests = read_tests(args.tests)
+    tests = []
+    for path in args.tests:
+        if not os.path.isfile(path):
+            sys.exit(f"test list {path} is missing")
+        tests += read_tests(path)
     if args.only:
         tests = [test for test in tests if test["name"] == args.only]
     if not tests:

@@ -262,6 +262,7 @@ module rsy_tb;
   endfunction
 
   `include "rsy_tests.svh"
+  `include "rsy_queue_tests.svh"
 
   initial begin
     rst_n = 1;
@@ -297,7 +298,11 @@ module rsy_tb;
       "throughput": test_throughput(1);
       "throughput_b2b": test_throughput(2);
       "registers": test_registers();
-      default: fail($sformatf("unknown test '%0s'", test_name));
+      default: begin
+        bit found;
+        run_queue_test(test_name, found);
+        if (!found) fail($sformatf("unknown test '%0s'", test_name));
+      end
     endcase
     finish_test();
   end

@@ -1263,7 +1263,8 @@ module tb_cand;
   end
 
   initial begin
-    if (!$value$plusargs("test=%s", test_name)) test_name = "basic";
+    if (!$value$plusargs("TEST=%s", test_name) && !$value$plusargs("test=%s", test_name))
+      test_name = "basic";
     drive_idle();
     reset_model();
     credits = CREDITS;
@@ -1423,7 +1424,7 @@ module tb_cand;
     end
     $display("stats: status ok=%0d invalid=%0d read_error=%0d write_error=%0d aborted=%0d", stat_status[0],
              stat_status[1], stat_status[2], stat_status[3], stat_status[4]);
-    if (errors == 0) $display("PASS %s jobs=%0d cycles=%0d", test_name, completed_jobs, cycle);
+    if (errors == 0) $display("TEST %s PASS jobs=%0d cycles=%0d", test_name, completed_jobs, cycle);
     else $display("FAIL %s errors=%0d", test_name, errors);
     $finish;
   end
