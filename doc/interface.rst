@@ -152,8 +152,9 @@ Every read is an INCR burst with ``axi_arsize`` equal to the full data width
 
 At most 64 spectrum bursts and one descriptor read per queue are outstanding.
 Bursts with different IDs may return in any order, and beats of different
-bursts may interleave. The block accepts an R beat on every cycle outside
-reset (``axi_rready`` is high).
+bursts may interleave. ``axi_rready`` rises in the cycle after the
+synchronized reset is released and then stays high, so the block accepts an R
+beat on every cycle outside reset.
 
 A spectrum of ``nbins`` bins is read by H address generators. Generator h
 (1 to H) needs bins 0 to ``min(floor((nbins-1)*h/H) + 1, nbins-1)`` and reads
@@ -171,9 +172,11 @@ Writes
 Every write is an INCR burst of full-width beats. AWID is the queue number for
 candidate records and completion records alike. Candidate records of one job
 are written in (bin, level) order to consecutive record slots of the queue's
-candidate ring. A burst never crosses a 4 KB boundary or the end of the
-candidate ring, and a beat that is only partly filled with records has the
-other bytes' strobes low. The completion record is one 64-byte write (one beat
+candidate ring, each record exactly once. A burst holds records of one job
+only, is at most 16 beats long, and never crosses a 4 KB boundary or the end of
+the candidate ring. A beat that is only partly filled with records has the
+other bytes' strobes low. W beats of a burst are sent only after its AW has
+been accepted. The completion record is one 64-byte write (one beat
 in the large build, two in the small) with all strobes high. At most 16 write
 bursts are outstanding, and W beats follow AW order.
 
@@ -438,7 +441,11 @@ Writing 1 to ``QCTRL.ABORT`` aborts the queue:
 * ``QSTATUS.ABORT_DONE`` and the ABORT_DONE interrupt are set when no job of
   the queue is in a job slot and no descriptor read of the queue is outstanding.
   Writing 1 to ABORT again, or enabling the queue, clears ``ABORT_DONE``.
-  Software must wait for ABORT_DONE before it enables the queue again.
+  Until ABORT_DONE is set the queue neither fetches nor dispatches, whatever
+  ENABLE holds, and software must wait for it before it enables the queue
+  again.
+* an error response to a stale descriptor read is dropped with its data and
+  does not halt the queue.
 
 ``DESC_BASE_LO``, ``DESC_BASE_HI``, ``DESC_SIZE``, ``CAND_BASE_LO``,
 ``CAND_BASE_HI`` and ``CAND_SIZE`` can be written only while the queue is idle,
@@ -475,7 +482,11 @@ passes the quota filter in that order:
 
 Intervals are consecutive windows of ``INTERVAL`` cycles, counted by a
 free-running counter that restarts with each write to ``INTERVAL``. Every
-queue's interval count is cleared at each interval boundary.
+queue's interval count is cleared at each interval boundary and by each write
+to ``INTERVAL``. A candidate that reaches the filter in the cycle of a
+boundary still counts in the old interval. A write to ``QUOTA_INTERVAL``
+applies to candidates that reach the filter from the second cycle after the
+write.
 
 Completion
 ----------
@@ -515,7 +526,8 @@ Errors
      - Status WRITE_ERROR, ``WRITE_ERRORS`` counter
    * - Error B on a completion write
      - ``DESC_HEAD`` and ``CAND_TAIL`` still advance, the job slot is freed,
-       and the queue halts until a DESC register write
+       and the queue halts, neither fetching nor dispatching, until a DESC
+       register write
      - ``QSTATUS.HALT_COMPLETION``, ERROR interrupt
    * - Abort
      - See Queue controls
@@ -707,7 +719,8 @@ Queue q's block starts at ``0x100 + 0x80 * q``.
      - BINS_LO, BINS_HI
      - RO
      - 0
-     - Output bins issued
+     - Output bins issued, including bins of an aborted or failed job issued
+       before it ended
    * - 0x50
      - RECORDS
      - RO
