@@ -6,9 +6,9 @@ The architecture was reviewed against the requirements before the RTL was
 written, and the same reading was repeated on the specification later. Each
 row gives a case that failed on the plan, its severity, the fix that the
 specification now carries, and the test or run that covers it. Test names are
-entries of ``dv/tests/tests.list`` run by ``make test``. The Status column says
-whether that test has landed and passes, and the known-issues list of the
-README names every row whose test fails or has not landed.
+entries of ``dv/tests/tests.list`` run by ``make test``. The Status column gives the
+result of the last ``make test`` run on both builds, and the known-issues list
+of the README names every row whose test fails.
 
 First review
 ============
@@ -33,7 +33,7 @@ First review
        accepted sum, is written once per cycle and drains up to one beat of
        records per cycle.
      - ``all_levels``, ``all_sums``
-     - pending
+     - passes
    * - R2
      - Quota 100 with zero thresholds. Once the quota runs out every candidate
        is dropped, but credit was returned only on FIFO reads, so credit falls
@@ -42,7 +42,7 @@ First review
      - One credit per issued item, returned at the quota filter when the item
        leaves without a FIFO entry.
      - ``quota_then_ordinary`` (cycle watchdog)
-     - pending
+     - passes
    * - R3
      - Job A with W = 8 followed at once by job B with W = 1, or an issue stall
        one cycle after B's first bin while A is being flushed. Decisions of A
@@ -52,7 +52,7 @@ First review
      - Every bin is decided at the same depth for every W, W masks neighbours
        only, and empty entries enter only after a job's last item.
      - ``back_to_back_w``
-     - pending
+     - passes
    * - R4
      - W = 8 read as eight bins on each side, so a model written from "a
        window of up to 8 bins" disagrees with the RTL.
@@ -60,7 +60,7 @@ First review
      - W is the total width, 1 to 8, spanning k - floor(W/2) to
        k - floor(W/2) + W - 1.
      - ``plateau_edges``, ``random_spectra``
-     - pending
+     - passes
    * - R5
      - Quanta J and J/2 on J-bin spectra gave 60/40 instead of 67/33, because
        a queue gained quantum only on visits where it could not pay.
@@ -68,7 +68,7 @@ First review
      - A ready queue gains its quantum on every visit, and quanta are no
        larger than the smallest spectrum.
      - ``fairness_weights``, ``fairness_mixed``
-     - pending
+     - passes
    * - R6
      - A queue whose candidate ring cannot reserve its quota keeps gaining
        quantum, then takes every dispatch when its host catches up, and its
@@ -77,7 +77,7 @@ First review
      - Only a ready queue gains. Other blocked states freeze the deficit, and
        the deficit saturates.
      - ``ring_blocked_release``
-     - pending
+     - passes
    * - R7
      - A descriptor fails validation while an earlier job of its queue runs.
        Its completion was written at once, the head passed the running job's
@@ -87,7 +87,7 @@ First review
      - Invalid descriptors are dispatched in turn as zero-bin jobs, and a
        queue's completions are written in dispatch order.
      - ``invalid_behind_long``
-     - pending
+     - passes
    * - R8
      - Abort while the head descriptor read is outstanding, then re-enable.
        The stale read returns first on the same ARID and is dispatched into
@@ -97,7 +97,7 @@ First review
      - The stale read is dropped on return and abort done waits for it. Abort
        wins over a same-cycle dispatch.
      - ``abort_phases``
-     - pending
+     - passes
    * - R9
      - A candidate write returns SLVERR. The completion waited for an OKAY
        last B, so it was never written and every queue stopped.
@@ -105,7 +105,7 @@ First review
      - The completion follows the job's last B whatever its response, with
        status WRITE_ERROR.
      - ``write_error``
-     - pending
+     - passes
    * - R10
      - A queue at zero thresholds with a large quota holds issue back while
        its records drain, and DRR charged only bins, so the other queues lost
@@ -114,7 +114,7 @@ First review
      - Cycles in which issue waits for candidate credit are charged to the
        job's queue when it ends.
      - ``isolation``
-     - pending
+     - passes
    * - R11
      - A queue's candidate ring base or size is rewritten while its jobs are in
        flight, which splits or misplaces records.
@@ -122,7 +122,7 @@ First review
      - Ring base and size are writable only while the queue is disabled and
        idle, with PSLVERR otherwise.
      - ``ring_regs_busy``
-     - pending
+     - passes
 
 Second review
 =============
@@ -149,7 +149,7 @@ These cases were found later by reading the plan and the requirements.
        resets the pointers, and idle requires that no descriptor read is
        outstanding.
      - ``ring_move_after_drain``
-     - pending
+     - passes
    * - S2
      - A flooding queue that posts each job after the previous completion is
        found empty at the next visit, and clearing its deficit also cancels
@@ -166,7 +166,7 @@ These cases were found later by reading the plan and the requirements.
      - The quota is checked against the ring at every scheduler visit, and an
        invalid descriptor is ready without reserving candidate space.
      - ``quota_raised``
-     - pending
+     - passes
    * - S4
      - A read error ends a job in the middle of a rising run of sums. The
        cut-off bin and its neighbours are decided against absent bins, and a
@@ -175,7 +175,7 @@ These cases were found later by reading the plan and the requirements.
      - No record of a job is accepted from the moment its read error is
        marked, as for abort.
      - ``read_error_cutoff``
-     - pending
+     - passes
    * - S5
      - The fate of undispatched descriptors after an abort was undefined, so
        the host, the model and the RTL could each skip or rerun a different
@@ -184,4 +184,4 @@ These cases were found later by reading the plan and the requirements.
      - Abort drops only the on-chip copy, and fetching resumes after enable at
        the oldest undispatched descriptor.
      - ``abort_resume``
-     - pending
+     - passes
