@@ -233,6 +233,7 @@ module rsy_cand (
   wire cmpl_valid;
   wire cmpl_slot;
   wire [RSY_QW-1:0] cmpl_queue;
+  wire [QN-1:0] cmpl_select;
   wire [31:0] cmpl_records;
   wire cmpl_read_error;
   wire cmpl_halt;
@@ -270,6 +271,7 @@ module rsy_cand (
     .wr_error_queue          (wr_error_queue),
     .cmpl_valid              (cmpl_valid),
     .cmpl_queue              (cmpl_queue),
+    .cmpl_select             (cmpl_select),
     .cmpl_records            (cmpl_records),
     .cmpl_read_error         (cmpl_read_error),
     .cmpl_halt               (cmpl_halt),
@@ -461,6 +463,7 @@ module rsy_cand (
     .cmpl_valid            (cmpl_valid),
     .cmpl_slot             (cmpl_slot),
     .cmpl_queue            (cmpl_queue),
+    .cmpl_select           (cmpl_select),
     .cmpl_records          (cmpl_records),
     .cmpl_read_error       (cmpl_read_error),
     .cmpl_halt             (cmpl_halt),

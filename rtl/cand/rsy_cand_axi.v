@@ -43,6 +43,7 @@ module rsy_cand_axi (
   cmpl_valid,
   cmpl_slot,
   cmpl_queue,
+  cmpl_select,
   cmpl_records,
   cmpl_read_error,
   cmpl_halt,
@@ -109,6 +110,7 @@ module rsy_cand_axi (
   output reg cmpl_valid;
   output reg cmpl_slot;
   output reg [RSY_QW-1:0] cmpl_queue;
+  output reg [QN-1:0] cmpl_select;
   output reg [31:0] cmpl_records;
   output reg cmpl_read_error;
   output reg cmpl_halt;
@@ -311,6 +313,7 @@ module rsy_cand_axi (
       cmpl_valid <= 1'b0;
       cmpl_slot <= 1'b0;
       cmpl_queue <= {RSY_QW{1'b0}};
+      cmpl_select <= {QN{1'b0}};
       cmpl_records <= 32'd0;
       cmpl_read_error <= 1'b0;
       cmpl_halt <= 1'b0;
@@ -324,6 +327,8 @@ module rsy_cand_axi (
       cmpl_valid <= b_fire && b_cmpl;
       cmpl_slot <= b_slot;
       cmpl_queue <= b_queue;
+      // a one-hot copy of the completion queue, for the tail adders alone
+      cmpl_select <= (b_fire && b_cmpl) ? ({{(QN - 1) {1'b0}}, 1'b1} << b_queue) : {QN{1'b0}};
       cmpl_records <= filt_job_records[b_slot*32+:32];
       cmpl_read_error <= (cmpl_status_q[b_slot] == RSY_ST_READ_ERROR);
       cmpl_halt <= b_error;

@@ -61,6 +61,7 @@ module rsy_cand_credit (
   generate
     for (queue = 0; queue < QN; queue = queue + 1) begin : g_queue
       reg [RES_W-1:0] reserved_q;
+      reg [RSY_CPTR_W-1:0] occupied_q;
       reg [USED_W-1:0] used_q;
       reg fits_q;
       reg [2:0] settle_q;
@@ -73,8 +74,12 @@ module rsy_cand_credit (
       wire [RSY_CPTR_W-1:0] head;
       wire [RSY_CPTR_W-1:0] tail;
       wire [USED_W:0] ring_records;
+      wire [16:0] occupied_low;
+      wire [15:0] occupied_high;
+      wire [15:0] occupied_high_borrow;
       reg [RES_W-1:0] reserve_add_q;
       reg [RES_W-1:0] reserve_sub_q;
+      reg [RES_W-1:0] release_q;
       wire changed;
       wire dispatch_here;
 
@@ -86,11 +91,18 @@ module rsy_cand_credit (
       assign dispatch_here = sched_disp_valid && (sched_disp_queue == queue);
       assign changed = (quota != quota_seen_q) || (size != size_seen_q) || (head != head_seen_q);
 
+      // tail minus head with a borrow select at bit 16
+      assign occupied_low = {1'b0, tail[15:0]} - {1'b0, head[15:0]};
+      assign occupied_high = tail[31:16] - head[31:16];
+      assign occupied_high_borrow = tail[31:16] - head[31:16] - 16'd1;
+
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           reserved_q <= {RES_W{1'b0}};
+          occupied_q <= {RSY_CPTR_W{1'b0}};
           reserve_add_q <= {RES_W{1'b0}};
           reserve_sub_q <= {RES_W{1'b0}};
+          release_q <= {RES_W{1'b0}};
           used_q <= {USED_W{1'b0}};
           fits_q <= 1'b0;
           settle_q <= 3'b000;
@@ -102,8 +114,14 @@ module rsy_cand_credit (
           reserve_add_q <= dispatch_here ? {2'b00, sched_disp_quota} : {RES_W{1'b0}};
           reserve_sub_q <= (cmpl_valid && (cmpl_queue == queue)) ? {2'b00, slot_reserve_q[cmpl_slot]}
                                                                  : {RES_W{1'b0}};
-          reserved_q <= reserved_q + reserve_add_q - reserve_sub_q;
-          used_q <= {2'b00, tail - head} + {{(USED_W - RES_W) {1'b0}}, reserved_q};
+          // the release waits a cycle more, to land with CAND_TAIL, which
+          // shows a completion two cycles after it
+          release_q <= reserve_sub_q;
+          reserved_q <= reserved_q + reserve_add_q - release_q;
+          // the ring occupancy takes a stage of its own, and lands with the release of
+          // the reservation of the same completion
+          occupied_q <= {occupied_low[16] ? occupied_high_borrow : occupied_high, occupied_low[15:0]};
+          used_q <= {2'b00, occupied_q} + {{(USED_W - RES_W) {1'b0}}, reserved_q};
           fits_q <= ({1'b0, used_q} + {{(USED_W + 1 - RSY_QUOTA_W) {1'b0}}, quota}) <= ring_records;
           settle_q <= {settle_q[1:0], dispatch_here || changed};
           quota_seen_q <= quota;

@@ -42,6 +42,8 @@ module rsy_cand_filter (
   localparam [CW-1:0] LEVEL_COUNT = LV;
   localparam [ROOM_W-1:0] LV_ROOM = LV;
   localparam [RSY_QUOTA_W-1:0] LV_QUOTA = LV;
+  localparam signed [ROOM_W-1:0] DELTA_STEP = 1 << CW;
+  localparam ROOM_SPLIT = 13;
 
   input wire clk;
   input wire rst_n;
@@ -127,7 +129,8 @@ module rsy_cand_filter (
   reg signed [ROOM_W-1:0] interval_room_q[0:QN-1];
   reg [CW-1:0] room_small_q[0:QN-1];
   reg [RSY_QUOTA_W-1:0] quota_seen_q[0:QN-1];
-  reg [31:0] interval_left_q;
+  reg [31:0] interval_count_q;
+  reg interval_end_q;
   reg interval_limit_q;
   reg [QN-1:0] quota_open_q;
 
@@ -138,6 +141,7 @@ module rsy_cand_filter (
   wire [CW-1:0] allowed;
   wire spectrum_first;
   wire interval_boundary;
+  wire interval_reload;
   reg [LV-1:0] keep;
   reg [CW-1:0] hit_count;
   reg [CW-1:0] accept_count;
@@ -178,21 +182,43 @@ module rsy_cand_filter (
   assign write_entry = item_valid_s1 && ((keep != {LV{1'b0}}) || item_last_s1);
 
   // interval clock
-  assign interval_boundary = interval_limit_q && (interval_left_q == 32'd0);
+  // The interval counts up from zero, and interval_end_q marks its last cycle. A
+  // count that clears on reload shares no carry chain with the reload value, so the
+  // late reload select acts only at the end of the increment.
+  assign interval_boundary = interval_limit_q && interval_end_q;
+  assign interval_reload = regs_interval_restart || interval_boundary || !interval_limit_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      interval_left_q  <= 32'd0;
+      interval_count_q <= 32'd0;
+      interval_end_q   <= 1'b1;
       interval_limit_q <= 1'b0;
     end else begin
       interval_limit_q <= (regs_interval != 32'd0);
-      if (regs_interval_restart || interval_boundary || !interval_limit_q) begin
-        interval_left_q <= regs_interval - 1'b1;
+      if (interval_reload) begin
+        interval_count_q <= 32'd0;
+        interval_end_q   <= (regs_interval == 32'd1);
       end else begin
-        interval_left_q <= interval_left_q - 1'b1;
+        interval_count_q <= interval_count_q + 1'b1;
+        interval_end_q   <= (interval_count_q == regs_interval - 32'd2);
       end
     end
   end
+
+  // carry select at ROOM_SPLIT, so that the room compares start early
+  function [ROOM_W-1:0] room_add;
+    input [ROOM_W-1:0] left;
+    input [ROOM_W-1:0] right;
+    reg [ROOM_SPLIT:0] low;
+    reg [ROOM_W-1:ROOM_SPLIT] high;
+    reg [ROOM_W-1:ROOM_SPLIT] high_carry;
+    begin
+      low = {1'b0, left[ROOM_SPLIT-1:0]} + {1'b0, right[ROOM_SPLIT-1:0]};
+      high = left[ROOM_W-1:ROOM_SPLIT] + right[ROOM_W-1:ROOM_SPLIT];
+      high_carry = left[ROOM_W-1:ROOM_SPLIT] + right[ROOM_W-1:ROOM_SPLIT] + 1'b1;
+      room_add = {low[ROOM_SPLIT] ? high_carry : high, low[ROOM_SPLIT-1:0]};
+    end
+  endfunction
 
   // per-queue interval room
   genvar queue;
@@ -200,20 +226,30 @@ module rsy_cand_filter (
     for (queue = 0; queue < QN; queue = queue + 1) begin : g_room
       wire [RSY_QUOTA_W-1:0] quota_now;
       reg signed [ROOM_W-1:0] quota_delta_q;
-      wire signed [ROOM_W-1:0] used_now;
+      reg signed [ROOM_W-1:0] quota_delta_less_q;
+      wire signed [ROOM_W-1:0] quota_delta;
+      wire [CW-1:0] used_now;
+      wire [CW:0] room_low;
+      // the low bits of room_base_less equal those of room_base
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire signed [ROOM_W-1:0] room_base_less;
+      /* verilator lint_on UNUSEDSIGNAL */
       wire signed [ROOM_W-1:0] room_next;
       wire signed [ROOM_W-1:0] room_base;
-      wire [CW-1:0] used_count;
       reg [CW-1:0] small_after[0:(1<<CW)-1];
       integer used;
 
       assign quota_now = regs_q_quota_interval[queue*RSY_QUOTA_W+:RSY_QUOTA_W];
-      assign used_now = (item_queue_s1 == queue) ? $signed(
-        {{(ROOM_W - CW) {1'b0}}, accept_count}
-      ) : {ROOM_W{1'b0}};
-      assign room_next = interval_room_q[queue] + quota_delta_q - used_now;
-      assign room_base = interval_room_q[queue] + quota_delta_q;
-      assign used_count = (item_queue_s1 == queue) ? accept_count : {CW{1'b0}};
+      // The use of this cycle is known late, so only the low bits subtract it. The upper
+      // bits take room_base or room_base - 8, both formed from the flops, on the borrow.
+      assign used_now = (item_queue_s1 == queue) ? accept_count : {CW{1'b0}};
+      assign room_base = room_add(interval_room_q[queue], quota_delta_q);
+      assign room_base_less = room_add(interval_room_q[queue], quota_delta_less_q);
+      assign room_low = {1'b0, room_base[CW-1:0]} - {1'b0, used_now};
+      assign room_next = {
+        room_low[CW] ? room_base_less[ROOM_W-1:CW] : room_base[ROOM_W-1:CW], room_low[CW-1:0]
+      };
+      assign quota_delta = $signed({3'b000, quota_now}) - $signed({3'b000, quota_seen_q[queue]});
 
       // the clipped room for every possible use is ready before the use is known
       always @(*) begin
@@ -233,6 +269,7 @@ module rsy_cand_filter (
           interval_room_q[queue] <= {ROOM_W{1'b0}};
           room_small_q[queue] <= {CW{1'b0}};
           quota_delta_q <= {ROOM_W{1'b0}};
+          quota_delta_less_q <= -DELTA_STEP;
           quota_seen_q[queue] <= {RSY_QUOTA_W{1'b0}};
           quota_open_q[queue] <= 1'b1;
         end else begin
@@ -241,14 +278,16 @@ module rsy_cand_filter (
           // a QUOTA_INTERVAL write moves the room by the difference a cycle later, unless the interval restarts
           if (regs_interval_restart || interval_boundary) begin
             quota_delta_q <= {ROOM_W{1'b0}};
+            quota_delta_less_q <= -DELTA_STEP;
           end else begin
-            quota_delta_q <= $signed({3'b000, quota_now}) - $signed({3'b000, quota_seen_q[queue]});
+            quota_delta_q <= quota_delta;
+            quota_delta_less_q <= quota_delta - DELTA_STEP;
           end
           quota_open_q[queue] <= (quota_now == {RSY_QUOTA_W{1'b0}});
           if (regs_interval_restart || interval_boundary) begin
             room_small_q[queue] <= (quota_now >= LV) ? LEVEL_COUNT : quota_now[CW-1:0];
           end else begin
-            room_small_q[queue] <= small_after[used_count];
+            room_small_q[queue] <= small_after[used_now];
           end
           if (regs_interval_restart || interval_boundary) begin
             interval_room_q[queue] <= {3'b000, quota_now};
@@ -271,14 +310,20 @@ module rsy_cand_filter (
       wire item_here;
       wire count_here;
       reg [CW-1:0] left_after[0:(1<<CW)-1];
+      reg [CW-1:0] spectrum_used_q;
+      wire [RSY_QUOTA_W-1:0] spectrum_now;
       integer used;
+
+      // The use of an item is taken from spectrum_left_q a cycle later, from a flop,
+      // so that the late accept count only selects among the clipped values below.
+      assign spectrum_now = spectrum_left_q[slot] - {{(RSY_QUOTA_W - CW) {1'b0}}, spectrum_used_q};
 
       always @(*) begin
         for (used = 0; used < (1 << CW); used = used + 1) begin
-          if (spectrum_left_q[slot] >= used[RSY_QUOTA_W-1:0] + LV_QUOTA) begin
+          if (spectrum_now >= used[RSY_QUOTA_W-1:0] + LV_QUOTA) begin
             left_after[used] = LEVEL_COUNT;
           end else begin
-            left_after[used] = spectrum_left_q[slot][CW-1:0] - used[CW-1:0];
+            left_after[used] = spectrum_now[CW-1:0] - used[CW-1:0];
           end
         end
       end
@@ -290,6 +335,7 @@ module rsy_cand_filter (
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           spectrum_left_q[slot] <= {RSY_QUOTA_W{1'b0}};
+          spectrum_used_q <= {CW{1'b0}};
           spectrum_small_q[slot] <= {CW{1'b0}};
           job_records_q[slot] <= 32'd0;
           job_drop_spectrum_q[slot] <= 32'd0;
@@ -297,14 +343,16 @@ module rsy_cand_filter (
           job_bins_q[slot] <= 32'd0;
         end else if (dispatch_here) begin
           spectrum_left_q[slot] <= sched_disp_quota;
+          spectrum_used_q <= {CW{1'b0}};
           spectrum_small_q[slot] <= (sched_disp_quota >= LV) ? LEVEL_COUNT : sched_disp_quota[CW-1:0];
           job_records_q[slot] <= 32'd0;
           job_drop_spectrum_q[slot] <= 32'd0;
           job_drop_interval_q[slot] <= 32'd0;
           job_bins_q[slot] <= 32'd0;
         end else begin
+          spectrum_left_q[slot] <= spectrum_now;
+          spectrum_used_q <= item_here ? accept_count : {CW{1'b0}};
           if (item_here) begin
-            spectrum_left_q[slot] <= spectrum_left_q[slot] - {{(RSY_QUOTA_W - CW) {1'b0}}, accept_count};
             spectrum_small_q[slot] <= left_after[accept_count];
           end
 

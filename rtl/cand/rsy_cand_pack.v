@@ -36,6 +36,7 @@ module rsy_cand_pack (
   localparam BURST_W = RSY_AXI_AW + 4 + RSY_QW + 1 + 1 + 1;
   localparam [4:0] MAX_BEATS = 5'd16;
   localparam [CW-1:0] RPB_COUNT = RPB;
+  localparam ADDR_SPLIT = 20;
 
   input wire clk;
   input wire rst_n;
@@ -62,10 +63,11 @@ module rsy_cand_pack (
   reg cur_valid_q;
   reg cur_slot_q;
   reg [RSY_QW-1:0] cur_queue_q;
+  reg [QN-1:0] cur_select_q;
   reg [RSY_BIN_W-1:0] cur_bin_q;
   reg cur_last_q;
-  reg [CW-1:0] cur_total_q;
   reg [CW-1:0] cur_used_q;
+  reg [CW-1:0] cur_left_q;
   reg [CW-1:0] cur_level_q[0:LV-1];
   reg [RSY_SUM_W-1:0] cur_sum_q[0:LV-1];
 
@@ -77,35 +79,78 @@ module rsy_cand_pack (
   reg [JS-1:0] job_started_q;
   reg [RSY_CPTR_W-1:0] job_first_q[0:JS-1];
 
-  // compact the incoming level mask into record order
-  wire in_slot;
-  wire [RSY_BIN_W-1:0] in_bin;
-  wire [LV-1:0] in_mask;
-  wire [LV*RSY_SUM_W-1:0] in_sums;
-  wire in_last;
-  reg [CW-1:0] in_total;
-  reg [CW-1:0] in_level[0:LV-1];
-  reg [RSY_SUM_W-1:0] in_sum[0:LV-1];
+  // compact the level mask of the buffer head into record order
+  wire head_slot;
+  wire [RSY_BIN_W-1:0] head_bin;
+  wire [LV-1:0] head_mask;
+  wire [LV*RSY_SUM_W-1:0] head_sums;
+  wire head_last;
+  reg [CW-1:0] head_total;
+  reg [CW-1:0] head_level[0:LV-1];
+  reg [RSY_SUM_W-1:0] head_sum[0:LV-1];
 
-  assign in_slot = entry_data[0];
-  assign in_bin  = entry_data[1+:RSY_BIN_W];
-  assign in_mask = entry_data[1+RSY_BIN_W+:LV];
-  assign in_sums = entry_data[1+RSY_BIN_W+LV+:LV*RSY_SUM_W];
-  assign in_last = entry_data[ENTRY_W-1];
+  assign head_slot = entry_data[0];
+  assign head_bin  = entry_data[1+:RSY_BIN_W];
+  assign head_mask = entry_data[1+RSY_BIN_W+:LV];
+  assign head_sums = entry_data[1+RSY_BIN_W+LV+:LV*RSY_SUM_W];
+  assign head_last = entry_data[ENTRY_W-1];
 
   integer level;
   integer record;
   always @(*) begin
-    in_total = {CW{1'b0}};
+    head_total = {CW{1'b0}};
     for (record = 0; record < LV; record = record + 1) begin
-      in_level[record] = {CW{1'b0}};
-      in_sum[record]   = {RSY_SUM_W{1'b0}};
+      head_level[record] = {CW{1'b0}};
+      head_sum[record]   = {RSY_SUM_W{1'b0}};
     end
     for (level = 0; level < LV; level = level + 1) begin
-      if (in_mask[level]) begin
-        in_level[in_total[IDX_W-1:0]] = level[CW-1:0] + 1'b1;
-        in_sum[in_total[IDX_W-1:0]] = in_sums[level*RSY_SUM_W+:RSY_SUM_W];
-        in_total = in_total + 1'b1;
+      if (head_mask[level]) begin
+        head_level[head_total[IDX_W-1:0]] = level[CW-1:0] + 1'b1;
+        head_sum[head_total[IDX_W-1:0]] = head_sums[level*RSY_SUM_W+:RSY_SUM_W];
+        head_total = head_total + 1'b1;
+      end
+    end
+  end
+
+  // The next entry waits compacted in flops, so that a merge into the current beat
+  // starts from its record count in a flop and not from the buffer output mux.
+  reg next_valid_q;
+  reg next_slot_q;
+  reg next_last_q;
+  reg [CW-1:0] next_total_q;
+  reg [RSY_BIN_W-1:0] next_bin_q;
+  reg [CW-1:0] next_level_q[0:LV-1];
+  reg [RSY_SUM_W-1:0] next_sum_q[0:LV-1];
+  wire next_pop;
+  wire [RSY_QW-1:0] next_queue;
+
+  assign entry_pop  = entry_valid && (!next_valid_q || next_pop);
+  assign next_queue = sched_slot_queue[next_slot_q*RSY_QW+:RSY_QW];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_valid_q <= 1'b0;
+      next_slot_q  <= 1'b0;
+      next_last_q  <= 1'b0;
+      next_total_q <= {CW{1'b0}};
+    end else begin
+      if (entry_pop) begin
+        next_valid_q <= 1'b1;
+        next_slot_q  <= head_slot;
+        next_last_q  <= head_last;
+        next_total_q <= head_total;
+      end else if (next_pop) begin
+        next_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (entry_pop) begin
+      next_bin_q <= head_bin;
+      for (record = 0; record < LV; record = record + 1) begin
+        next_level_q[record] <= head_level[record];
+        next_sum_q[record]   <= head_sum[record];
       end
     end
   end
@@ -114,6 +159,7 @@ module rsy_cand_pack (
   wire [RSY_QW-1:0] queue;
   wire [RSY_CPTR_W-1:0] index;
   wire [RPB_W-1:0] position;
+  reg [RPB_W-1:0] position_pick;
   wire [CW-1:0] records_left;
   wire [CW-1:0] beat_room;
   wire [CW-1:0] place;
@@ -137,21 +183,36 @@ module rsy_cand_pack (
   assign beam = sched_slot_beam[cur_slot_q*RSY_BEAM_W+:RSY_BEAM_W];
   assign dm = sched_slot_dm[cur_slot_q*RSY_DM_W+:RSY_DM_W];
   assign index = write_index_q[queue];
-  assign position = index[RPB_W-1:0];
-  assign records_left = cur_total_q - cur_used_q;
+  // the records left of the entry are kept in a flop of their own, so that the
+  // placement does not start with a subtract
+  assign records_left = cur_left_q;
   assign beat_room = RPB_COUNT - {{(CW - RPB_W) {1'b0}}, position};
   assign place = (records_left < beat_room) ? records_left : beat_room;
   assign entry_done = (records_left == place);
   assign step = cur_valid_q && pack_enable;
 
+  // The position in the beat starts the placement, so it is read through a one-hot
+  // copy of the queue number that drives nothing else.
+  integer select_queue;
+  always @(*) begin
+    position_pick = {RPB_W{1'b0}};
+    for (select_queue = 0; select_queue < QN; select_queue = select_queue + 1) begin
+      if (cur_select_q[select_queue]) begin
+        position_pick = position_pick | write_index_q[select_queue][RPB_W-1:0];
+      end
+    end
+  end
+
+  assign position = position_pick;
+
   // the next entry of the same job fills the rest of the beat in the same cycle
   assign room_after = beat_room - place;
-  assign merge = step && entry_done && !cur_last_q && (room_after != {CW{1'b0}}) && entry_valid;
-  assign merge_place = !merge ? {CW{1'b0}} : (in_total < room_after) ? in_total : room_after;
-  assign merge_done = merge && (in_total == merge_place);
+  assign merge = step && entry_done && !cur_last_q && (room_after != {CW{1'b0}}) && next_valid_q;
+  assign merge_place = !merge ? {CW{1'b0}} : (next_total_q < room_after) ? next_total_q : room_after;
+  assign merge_done = merge && (next_total_q == merge_place);
   assign total_place = place + merge_place;
   assign beat_full = (total_place == beat_room);
-  assign job_end = entry_done && (cur_last_q || (merge_done && in_last));
+  assign job_end = entry_done && (cur_last_q || (merge_done && next_last_q));
 
   // a partial beat waits for the next entry of its job and is sent only at the job end
   assign emit_beat = step && (beat_full || (job_end && (part_valid_q || (total_place != 0))));
@@ -188,9 +249,9 @@ module rsy_cand_pack (
             pick_sum   = cur_sum_q[record_index];
           end
         end else if (merge_pick == record_index[IDX_W-1:0]) begin
-          pick_level = in_level[record_index];
-          pick_sum   = in_sum[record_index];
-          pick_bin   = in_bin;
+          pick_level = next_level_q[record_index];
+          pick_sum   = next_sum_q[record_index];
+          pick_bin   = next_bin_q;
         end
       end
       if ((slot_position[CW-1:0] >= position_wide) && (slot_position[CW-1:0] < merge_end)) begin
@@ -212,7 +273,7 @@ module rsy_cand_pack (
     end
   end
 
-  assign entry_pop = entry_valid && (!cur_valid_q || (step && entry_done));
+  assign next_pop = next_valid_q && (!cur_valid_q || (step && entry_done));
 
   // expansion state
   always @(posedge clk or negedge rst_n) begin
@@ -220,24 +281,27 @@ module rsy_cand_pack (
       cur_valid_q <= 1'b0;
       cur_slot_q <= 1'b0;
       cur_queue_q <= {RSY_QW{1'b0}};
+      cur_select_q <= {{(QN - 1) {1'b0}}, 1'b1};
       cur_bin_q <= {RSY_BIN_W{1'b0}};
       cur_last_q <= 1'b0;
-      cur_total_q <= {CW{1'b0}};
       cur_used_q <= {CW{1'b0}};
+      cur_left_q <= {CW{1'b0}};
       part_valid_q <= 1'b0;
     end else begin
-      if (entry_pop) begin
+      if (next_pop) begin
         cur_valid_q <= !merge_done;
-        cur_slot_q  <= in_slot;
-        cur_queue_q <= sched_slot_queue[in_slot*RSY_QW+:RSY_QW];
-        cur_bin_q   <= in_bin;
-        cur_last_q  <= in_last;
-        cur_total_q <= in_total;
+        cur_slot_q  <= next_slot_q;
+        cur_queue_q <= next_queue;
+        cur_select_q <= {{(QN - 1) {1'b0}}, 1'b1} << next_queue;
+        cur_bin_q   <= next_bin_q;
+        cur_last_q  <= next_last_q;
         cur_used_q  <= merge_place;
+        cur_left_q  <= next_total_q - merge_place;
       end else if (step && entry_done) begin
         cur_valid_q <= 1'b0;
       end else if (step) begin
         cur_used_q <= cur_used_q + place;
+        cur_left_q <= cur_left_q - place;
       end
 
       if (step) begin
@@ -247,10 +311,10 @@ module rsy_cand_pack (
   end
 
   always @(posedge clk) begin
-    if (entry_pop) begin
+    if (next_pop) begin
       for (record = 0; record < LV; record = record + 1) begin
-        cur_level_q[record] <= in_level[record];
-        cur_sum_q[record]   <= in_sum[record];
+        cur_level_q[record] <= next_level_q[record];
+        cur_sum_q[record]   <= next_sum_q[record];
       end
     end
     if (step) begin
@@ -263,21 +327,24 @@ module rsy_cand_pack (
   genvar queue_index;
   generate
     for (queue_index = 0; queue_index < QN; queue_index = queue_index + 1) begin : g_index
-      wire [RSY_CPTR_W-RPB_W-1:0] next_beat;
+      reg [RSY_CPTR_W-RPB_W-1:0] next_beat_q;
       wire [RPB_W-1:0] next_position;
 
-      // a full beat carries into the beat count, which is stepped ahead of the placement
-      assign next_beat = write_index_q[queue_index][RSY_CPTR_W-1:RPB_W] + 1'b1;
+      // A full beat carries into the beat count. The count after it is kept in a flop
+      // of its own, so that the placement only selects it and drives no carry chain.
       assign next_position = position + total_place[RPB_W-1:0];
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           write_index_q[queue_index] <= {RSY_CPTR_W{1'b0}};
+          next_beat_q <= {{(RSY_CPTR_W - RPB_W - 1) {1'b0}}, 1'b1};
         end else if (regs_q_cand_reset[queue_index]) begin
           write_index_q[queue_index] <= {RSY_CPTR_W{1'b0}};
-        end else if (step && (queue == queue_index)) begin
+          next_beat_q <= {{(RSY_CPTR_W - RPB_W - 1) {1'b0}}, 1'b1};
+        end else if (step && cur_select_q[queue_index]) begin
           if (beat_full) begin
-            write_index_q[queue_index] <= {next_beat, {RPB_W{1'b0}}};
+            write_index_q[queue_index] <= {next_beat_q, {RPB_W{1'b0}}};
+            next_beat_q <= next_beat_q + 1'b1;
           end else begin
             write_index_q[queue_index][RPB_W-1:0] <= next_position;
           end
@@ -313,13 +380,22 @@ module rsy_cand_pack (
   reg [RSY_QW-1:0] emit_queue_q;
   reg emit_slot_q;
   reg [RSY_CPTR_W-1:0] emit_ring_q;
+  reg [RSY_AXI_AW-1:0] emit_base_q;
   reg emit_ring_end_q;
   reg emit_flush_q;
   reg emit_job_end_q;
 
+  wire [RSY_AXI_AW-1:0] base_of[0:QN-1];
   wire [RSY_CSIZE_W-1:0] ring_size;
   wire [RSY_CPTR_W-1:0] ring_mask;
   wire [RSY_CPTR_W-1:0] ring_index;
+
+  genvar base_queue;
+  generate
+    for (base_queue = 0; base_queue < QN; base_queue = base_queue + 1) begin : g_base
+      assign base_of[base_queue] = regs_q_cand_base[base_queue*RSY_AXI_AW+:RSY_AXI_AW];
+    end
+  endgenerate
 
   assign ring_size  = regs_q_cand_size[queue*RSY_CSIZE_W+:RSY_CSIZE_W];
   assign ring_mask  = ~({RSY_CPTR_W{1'b1}} << ring_size);
@@ -332,28 +408,29 @@ module rsy_cand_pack (
       emit_queue_q <= {RSY_QW{1'b0}};
       emit_slot_q <= 1'b0;
       emit_ring_q <= {RSY_CPTR_W{1'b0}};
+      emit_base_q <= {RSY_AXI_AW{1'b0}};
       emit_ring_end_q <= 1'b0;
       emit_flush_q <= 1'b0;
       emit_job_end_q <= 1'b0;
     end else begin
       emit_valid_q <= emit_beat;
       emit_token_q <= emit_token;
-      if (emit_beat || emit_token) begin
-        emit_queue_q <= queue;
-        emit_slot_q <= cur_slot_q;
-        emit_ring_q <= ring_index;
-        emit_ring_end_q <= ((ring_index | {{(RSY_CPTR_W - RPB_W) {1'b0}}, {RPB_W{1'b1}}}) == ring_mask);
-        emit_flush_q <= !beat_full;
-        emit_job_end_q <= job_end;
-      end
+
+      // The fields are read only in the cycle after an emit, so they load in every
+      // cycle to keep the late emit decision off their enables.
+      emit_queue_q <= queue;
+      emit_slot_q <= cur_slot_q;
+      emit_ring_q <= ring_index;
+      emit_base_q <= base_of[queue];
+      emit_ring_end_q <= ((ring_index | {{(RSY_CPTR_W - RPB_W) {1'b0}}, {RPB_W{1'b1}}}) == ring_mask);
+      emit_flush_q <= !beat_full;
+      emit_job_end_q <= job_end;
     end
   end
 
   always @(posedge clk) begin
-    if (emit_beat) begin
-      emit_data_q <= merged_data;
-      emit_strb_q <= merged_strb;
-    end
+    emit_data_q <= merged_data;
+    emit_strb_q <= merged_strb;
   end
 
   // address stage
@@ -369,21 +446,25 @@ module rsy_cand_pack (
 
   wire [RSY_AXI_AW-1:0] ring_base;
   wire [RSY_AXI_AW-1:0] ring_offset;
+  wire [ADDR_SPLIT:0] offset_low;
+  wire [RSY_AXI_AW-1:ADDR_SPLIT] offset_high;
+  wire [RSY_AXI_AW-1:ADDR_SPLIT] offset_high_carry;
+  wire [RSY_AXI_AW-1:0] ring_addr;
   wire [RSY_AXI_AW-1:0] beat_addr;
   wire page_end;
 
-  wire [RSY_AXI_AW-1:0] base_of[0:QN-1];
-
-  genvar base_queue;
-  generate
-    for (base_queue = 0; base_queue < QN; base_queue = base_queue + 1) begin : g_base
-      assign base_of[base_queue] = regs_q_cand_base[base_queue*RSY_AXI_AW+:RSY_AXI_AW];
-    end
-  endgenerate
-
-  assign ring_base = base_of[emit_queue_q];
+  // the base of the queue is registered at the emit stage, and the add selects its
+  // upper half on the carry out of the lower one
+  assign ring_base = emit_base_q;
   assign ring_offset = {{(RSY_AXI_AW - RSY_CPTR_W) {1'b0}}, emit_ring_q} << 4;
-  assign beat_addr = (ring_base + ring_offset) & ({RSY_AXI_AW{1'b1}} << BEAT_SHIFT);
+  assign offset_low = {1'b0, ring_base[ADDR_SPLIT-1:0]} + {1'b0, ring_offset[ADDR_SPLIT-1:0]};
+  assign offset_high = ring_base[RSY_AXI_AW-1:ADDR_SPLIT] + ring_offset[RSY_AXI_AW-1:ADDR_SPLIT];
+  assign offset_high_carry = ring_base[RSY_AXI_AW-1:ADDR_SPLIT]
+                           + ring_offset[RSY_AXI_AW-1:ADDR_SPLIT] + 1'b1;
+  assign ring_addr = {
+    offset_low[ADDR_SPLIT] ? offset_high_carry : offset_high, offset_low[ADDR_SPLIT-1:0]
+  };
+  assign beat_addr = ring_addr & ({RSY_AXI_AW{1'b1}} << BEAT_SHIFT);
   assign page_end = (beat_addr[11:BEAT_SHIFT] == {(12 - BEAT_SHIFT) {1'b1}});
 
   always @(posedge clk or negedge rst_n) begin
@@ -433,7 +514,7 @@ module rsy_cand_pack (
   assign burst_count = (open_q ? open_count_q : 5'd0) + 5'd1;
   assign close_with_beat = addr_valid_q && (addr_end_q || (burst_count == MAX_BEATS));
   // an open burst waits for beats while the packer still has work
-  assign upstream_busy = emit_valid_q || cur_valid_q || entry_valid;
+  assign upstream_busy = emit_valid_q || cur_valid_q || next_valid_q || entry_valid;
   assign close_idle = !addr_valid_q && open_q && (addr_token_q || (burst_room && !upstream_busy));
   assign push_marker = addr_token_q && !open_q;
 

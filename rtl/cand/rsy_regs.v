@@ -29,6 +29,7 @@ module rsy_regs (
   wr_error_queue,
   cmpl_valid,
   cmpl_queue,
+  cmpl_select,
   cmpl_records,
   cmpl_read_error,
   cmpl_halt,
@@ -145,6 +146,7 @@ module rsy_regs (
   input wire [RSY_QW-1:0] wr_error_queue;
   input wire cmpl_valid;
   input wire [RSY_QW-1:0] cmpl_queue;
+  input wire [QN-1:0] cmpl_select;
   input wire [31:0] cmpl_records;
   input wire cmpl_read_error;
   input wire cmpl_halt;
@@ -181,6 +183,7 @@ module rsy_regs (
   reg pready_q;
   reg pslverr_q;
   reg [31:0] prdata_q;
+  reg [RSY_APB_AW-1:2] paddr_q;
   wire access_first;
   wire write_fire;
   wire [13:0] word_addr;
@@ -193,13 +196,23 @@ module rsy_regs (
 
   assign access_first = apb_psel && apb_penable && !pready_q;
   assign write_fire = pready_q && apb_psel && apb_penable && apb_pwrite && !pslverr_q;
-  assign word_addr = apb_paddr[15:2];
-  assign global_hit = (apb_paddr[15:8] == 8'd0);
-  assign block_index = apb_paddr[15:7];
+  assign word_addr = paddr_q[15:2];
+  assign global_hit = (paddr_q[15:8] == 8'd0);
+  assign block_index = paddr_q[15:7];
   assign queue_offset_wide = block_index - QBLOCK_FIRST;
   assign queue_hit = (block_index >= QBLOCK_FIRST) && (queue_offset_wide < QN);
   assign queue_index = queue_offset_wide[RSY_QW-1:0];
-  assign queue_word = apb_paddr[6:2];
+  assign queue_word = paddr_q[6:2];
+
+  // The address is taken in the setup phase, which APB holds for one cycle before
+  // every access phase, so that the input delay of PADDR stays off the read mux.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      paddr_q <= {(RSY_APB_AW - 2) {1'b0}};
+    end else if (apb_psel && !apb_penable) begin
+      paddr_q <= apb_paddr[RSY_APB_AW-1:2];
+    end
+  end
 
   // global registers
   reg [31:0] interval_q;
@@ -254,6 +267,7 @@ module rsy_regs (
   reg [31:0] write_errors_q[0:QN-1];
 
   wire [QN-1:0] queue_idle;
+  reg [15:0] records_high_q;
   wire [5:0] queue_status[0:QN-1];
   wire [QN-1:0] irq_level;
 
@@ -267,6 +281,7 @@ module rsy_regs (
   reg queue_range_error;
   reg [31:0] queue_rdata;
   wire access_error;
+  wire read_error;
 
   always @(*) begin
     global_mapped = 1'b1;
@@ -391,6 +406,10 @@ module rsy_regs (
                    || (apb_pwrite && queue_range_error))
     : 1'b1;
 
+  // the write checks do not reach PRDATA, which a write clears anyway, so the
+  // input delay of PWDATA stays off the read mux
+  assign read_error = global_hit ? !global_mapped : queue_hit ? !queue_mapped : 1'b1;
+
   // response, one wait state
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -401,7 +420,7 @@ module rsy_regs (
       pready_q <= access_first;
       if (access_first) begin
         pslverr_q <= access_error;
-        if (access_error || apb_pwrite) begin
+        if (read_error || apb_pwrite) begin
           prdata_q <= 32'd0;
         end else if (global_hit) begin
           prdata_q <= global_rdata;
@@ -428,6 +447,7 @@ module rsy_regs (
       interval_q <= 32'd0;
       interval_restart_q <= 1'b0;
       count_events_q <= 5'd0;
+      records_high_q <= 16'd0;
       busy_count_q <= {COUNTER_W{1'b0}};
       stall_lane_count_q <= {COUNTER_W{1'b0}};
       stall_credit_count_q <= {COUNTER_W{1'b0}};
@@ -443,6 +463,8 @@ module rsy_regs (
       if (global_write && (word_addr == WA_INTERVAL)) begin
         interval_q <= apb_pwdata;
       end
+
+      records_high_q <= cmpl_records[31:16];
 
       count_events_q <= {
         lkp_count_busy,
@@ -500,6 +522,11 @@ module rsy_regs (
       wire halt_cmpl_next;
       wire error_event;
       wire [3:0] irq_event;
+      reg [15:0] tail_low_q;
+      reg tail_carry_q;
+      reg tail_high_step_q;
+      wire [16:0] tail_low_next;
+      wire [15:0] tail_high_next;
 
       assign selected = queue_hit && (queue_index == queue);
       assign write_here = write_fire && selected;
@@ -634,8 +661,31 @@ module rsy_regs (
           if (cand_ring_write) begin
             cand_head_q[queue] <= {RSY_CPTR_W{1'b0}};
             cand_tail_q[queue] <= {RSY_CPTR_W{1'b0}};
-          end else if (cmpl_here) begin
-            cand_tail_q[queue] <= cand_tail_q[queue] + cmpl_records;
+          end else if (tail_high_step_q) begin
+            cand_tail_q[queue] <= {tail_high_next, tail_low_q};
+          end
+        end
+      end
+
+      // The tail adds its low half in the completion cycle and its high half one
+      // cycle later, and CAND_TAIL shows both at once, a cycle after the DONE event.
+      assign tail_low_next = {1'b0, tail_low_q} + {1'b0, cmpl_records[15:0]};
+      assign tail_high_next = cand_tail_q[queue][31:16] + records_high_q + {15'd0, tail_carry_q};
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          tail_low_q <= 16'd0;
+          tail_carry_q <= 1'b0;
+          tail_high_step_q <= 1'b0;
+        end else if (cand_ring_write) begin
+          tail_low_q <= 16'd0;
+          tail_carry_q <= 1'b0;
+          tail_high_step_q <= 1'b0;
+        end else begin
+          tail_high_step_q <= cmpl_select[queue];
+          if (cmpl_select[queue]) begin
+            tail_low_q <= tail_low_next[15:0];
+            tail_carry_q <= tail_low_next[16];
           end
         end
       end

@@ -84,7 +84,7 @@ module rsy_sched_drr (
   reg [QW-1:0] v1_queue_q;
   reg [DW-1:0] v1_deficit_q;
   reg [UW-1:0] v1_quantum_q;
-  reg [NW-1:0] v1_nbins_q;
+  reg [DW-1:0] v1_margin_q;
   reg v1_held_q;
 
   reg v2_valid_q;
@@ -92,7 +92,7 @@ module rsy_sched_drr (
   reg [QN-1:0] v2_select_q;
   reg [DW-1:0] v2_deficit_q;
   reg [DW-1:0] v2_sum_q;
-  reg [NW-1:0] v2_charge_q;
+  reg [DW:0] v2_net_q;
   reg v2_invalid_q;
   reg v2_held_q;
 
@@ -112,6 +112,7 @@ module rsy_sched_drr (
   wire v1_over;
   wire [DW-1:0] v1_quantum_ext;
   wire [DW-1:0] v1_sum;
+  wire [DW:0] v1_net;
   wire v1_invalid;
   reg [QN-1:0] v1_select;
   integer index;
@@ -120,6 +121,11 @@ module rsy_sched_drr (
   assign v1_quantum_ext = {{(DW - UW) {1'b0}}, v1_quantum_q};
   assign v1_invalid = !(|(q_struct_ok & v1_select)) || !(|(q_quota_fits & v1_select));
   assign v1_sum = v1_over ? (v1_quantum_ext + HEADROOM) : (v1_deficit_q + v1_quantum_ext);
+
+  // The sum less the bins is formed beside the sum, from the quantum less the bins
+  // taken at stage 0, and is used unless the job is invalid and charges nothing.
+  assign v1_net = v1_over ? ({v1_margin_q[DW-1], v1_margin_q} + {1'b0, HEADROOM})
+                          : ({v1_deficit_q[DW-1], v1_deficit_q} + {v1_margin_q[DW-1], v1_margin_q});
 
   always @(*) begin
     v1_select = {QN{1'b0}};
@@ -142,7 +148,6 @@ module rsy_sched_drr (
   wire v2_invalid;
   wire v2_ready;
   wire v2_empty;
-  wire [NW-1:0] v2_charge;
   wire [DW:0] v2_diff;
   wire v2_take;
   wire v2_positive;
@@ -196,8 +201,8 @@ module rsy_sched_drr (
   assign v2_ready = sel_enable && !sel_drain && !sel_halt && !sel_abort && sel_held && v2_held_q &&
                     (v2_invalid || sel_reserve_ok);
   assign v2_empty = sel_enable && !sel_held && !sel_outstanding && sel_ring_empty;
-  assign v2_charge = v2_charge_q;
-  assign v2_diff = {v2_sum_q[DW-1], v2_sum_q} - {{(DW + 1 - NW) {1'b0}}, v2_charge};
+  // the charged difference comes from stage 1, so the take decision starts at a flop
+  assign v2_diff = v2_invalid_q ? {v2_sum_q[DW-1], v2_sum_q} : v2_net_q;
   assign v2_take = v2_valid_q && v2_ready && !v2_diff[DW];
   assign v2_positive = !v2_deficit_q[DW-1] && (v2_deficit_q != {DW{1'b0}});
 
@@ -227,14 +232,14 @@ module rsy_sched_drr (
       v1_queue_q <= {QW{1'b0}};
       v1_deficit_q <= {DW{1'b0}};
       v1_quantum_q <= {UW{1'b0}};
-      v1_nbins_q <= {NW{1'b0}};
+      v1_margin_q <= {DW{1'b0}};
       v1_held_q <= 1'b0;
       v2_valid_q <= 1'b0;
       v2_queue_q <= {QW{1'b0}};
       v2_select_q <= {QN{1'b0}};
       v2_deficit_q <= {DW{1'b0}};
       v2_sum_q <= {DW{1'b0}};
-      v2_charge_q <= {NW{1'b0}};
+      v2_net_q <= {(DW + 1) {1'b0}};
       v2_invalid_q <= 1'b0;
       v2_held_q <= 1'b0;
       d_valid_q <= 1'b0;
@@ -253,7 +258,8 @@ module rsy_sched_drr (
         v1_queue_q <= visit_ptr_q;
         v1_deficit_q <= deficit[visit_ptr_q*DW+:DW];
         v1_quantum_q <= q_quantum[visit_ptr_q*UW+:UW];
-        v1_nbins_q <= q_nbins[visit_ptr_q*NW+:NW];
+        v1_margin_q <= {{(DW - UW) {1'b0}}, q_quantum[visit_ptr_q*UW+:UW]}
+                     - {{(DW - NW) {1'b0}}, q_nbins[visit_ptr_q*NW+:NW]};
         v1_held_q <= q_held[visit_ptr_q];
       end
 
@@ -263,7 +269,7 @@ module rsy_sched_drr (
         v2_select_q <= v1_select;
         v2_deficit_q <= v1_deficit_q;
         v2_sum_q <= v1_sum;
-        v2_charge_q <= v1_invalid ? {NW{1'b0}} : v1_nbins_q;
+        v2_net_q <= v1_net;
         v2_invalid_q <= v1_invalid;
         v2_held_q <= v1_held_q;
       end
@@ -289,15 +295,12 @@ module rsy_sched_drr (
   reg [QN-1:0] apply_select_q;
   reg [CW-1:0] apply_cycles_q;
   reg [QN-1:0] busy;
-  reg [DW-1:0] apply_base;
   wire [JS-1:0] pend_free;
   wire pick_valid;
   wire pick_slot;
   wire [QW-1:0] pick_queue;
   wire [QN-1:0] pick_select;
   wire apply_valid;
-  wire [DW:0] apply_diff;
-  wire [DW-1:0] apply_result;
 
   always @(*) begin
     busy = v2_valid_q ? v2_select_q : {QN{1'b0}};
@@ -325,19 +328,8 @@ module rsy_sched_drr (
   assign pick_queue  = pend_queue_q[pick_slot*QW+:QW];
   assign pick_select = {{(QN - 1) {1'b0}}, 1'b1} << pick_queue;
 
-  // apply
-  always @(*) begin
-    apply_base = {DW{1'b0}};
-    for (index = 0; index < QN; index = index + 1) begin
-      if (apply_select_q[index]) begin
-        apply_base = apply_base | deficit[index*DW+:DW];
-      end
-    end
-  end
-
-  assign apply_valid  = apply_valid_q && !(|(apply_select_q & busy));
-  assign apply_diff   = {apply_base[DW-1], apply_base} - {{(DW + 1 - CW) {1'b0}}, apply_cycles_q};
-  assign apply_result = (apply_diff[DW] != apply_diff[DW-1]) ? DEFICIT_MIN : apply_diff[DW-1:0];
+  // apply, unless the queue is in the visit pipeline
+  assign apply_valid = apply_valid_q && !(|(apply_select_q & busy));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -374,6 +366,13 @@ module rsy_sched_drr (
   generate
     for (queue = 0; queue < QN; queue = queue + 1) begin : g_deficit
       reg [DW-1:0] value_q;
+      wire [DW:0] apply_diff;
+      wire [DW-1:0] apply_result;
+
+      // every queue subtracts the charge from its own deficit, so that no select
+      // stands in front of the carry chain
+      assign apply_diff = {value_q[DW-1], value_q} - {{(DW + 1 - CW) {1'b0}}, apply_cycles_q};
+      assign apply_result = (apply_diff[DW] != apply_diff[DW-1]) ? DEFICIT_MIN : apply_diff[DW-1:0];
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
