@@ -24,16 +24,18 @@ MACRO_LIST = rtl/macros.f
 TB_LISTS = -f rtl/rsy_$(1).f -f rtl/macros.f $(REGS_SV) -f dv/tb.f
 
 REGS_SV := $(BUILD_DIR)/regs/rsy_regs_h_pkg.sv
-TEST_LIST := dv/tests/tests.list dv/tests/queue_tests.list
+TEST_LIST := dv/tests/tests.list dv/tests/queue_tests.list dv/tests/mutant_tests.list
 KNOWN_LIST := dv/tests/known_failures.list
 
 VERILATOR_LINT := verilator --lint-only --quiet -Wall --default-language 1364-2005 dv/lint/verilator.vlt
 SLANG_LINT := slang -f dv/lint/slang.f
 
 COVERAGE_JOBS ?= 4
+# the tests are inlined into one coroutine of over 10 MB of C++, which the C++ compiler did not
+# finish in 45 minutes at -Os or 25 minutes at -O1, so the model is built without optimization
 COVERAGE_COMPILE := verilator --binary --timing --assert --coverage-line --coverage-user \
   --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -j $(COVERAGE_JOBS) \
-  {files} --top-module {top} -Mdir {build_dir} -o Vtb
+  -MAKEFLAGS OPT_FAST=-O0 {files} --top-module {top} -Mdir {build_dir} -o Vtb
 COVERAGE_RUN := {build_dir}/Vtb +verilator+seed+{seed} \
   +verilator+coverage+file+{run_dir}/coverage.dat {options} {plusargs}
 COVERAGE_RANDOM_INIT := +verilator+rand+reset+2
@@ -53,7 +55,7 @@ help:
 	@echo "make coverage     both test lists in Verilator: line and branch coverage ($(COVERAGE_TARGET)% target)"
 	@echo "                  and every cover point of $(COVERAGE_PLAN) hit in each build it lists"
 	@echo "make formal       every dv/formal/*/*.sby"
-	@echo "make mutants      every mutant of dv/mutants/mutants.tsv with a test (MUTANT_IDS=m03 for one)"
+	@echo "make mutants      every row of dv/mutants/mutants.tsv (MUTANT_IDS=m03 for one)"
 	@echo "                  the table is drawn once by $(PYTHON) dv/mutants/draw.py, which only adds rows"
 	@echo "make regs-sv      sw/rsy_regs.h as the package rsy_regs_h_pkg in $(REGS_SV)"
 	@echo "make clean        remove $(BUILD_DIR)/"

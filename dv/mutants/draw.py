@@ -150,6 +150,8 @@ def main():
     parser.add_argument("--table", default=os.path.join(HERE, "mutants.tsv"))
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--root", default=".")
+    parser.add_argument("--kind", choices=("control", "datapath"),
+                        help="draw only this kind, to replace a row of that kind")
     args = parser.parse_args()
 
     os.chdir(args.root)
@@ -159,14 +161,29 @@ def main():
         sys.exit("no unit RTL files under rtl/*/")
     operators = read_operators()
     rows = read_table(args.table)
-    taken = {(row["file"], int(row["line"])) for row in rows}
-    next_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
+    # rows drawn earlier, where their lines stand now, so that none is drawn twice
+    from run import current_line
+    taken = set()
+    for row in rows:
+        with open(row["file"]) as handle:
+            number = current_line(row, handle.read().split("\n"))
+        taken.add((row["file"], number or int(row["line"])))
+    # a retired row stays in the table as a comment, and its id is never given again
+    with open(args.table) as handle:
+        numbers = [int(match.group(1)) for match in
+                   (re.match(r"^#?m(\d+)\t", line) for line in handle) if match]
+    next_id = 1 + max(numbers, default=0)
 
     control, datapath = candidate_lines(files, operators)
     half = args.count // 2
+    wanted_counts = {"control": args.count - half, "datapath": half}
+    if args.kind:
+        wanted_counts = {args.kind: args.count}
     picks = []
-    for kind, entries, wanted in (("control", control, args.count - half),
-                                  ("datapath", datapath, half)):
+    for kind, entries in (("control", control), ("datapath", datapath)):
+        wanted = wanted_counts.get(kind, 0)
+        if not wanted:
+            continue
         order = [entry for entry in shuffled(entries) if entry not in taken]
         if len(order) < wanted:
             sys.exit(f"only {len(order)} {kind} lines to draw from, {wanted} wanted")

@@ -1,10 +1,15 @@
 #!/usr/bin/env python3
 import argparse
+import concurrent.futures
+import difflib
+import glob
 import json
 import os
+import re
 import shutil
 import subprocess
 import sys
+import threading
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, HERE)
@@ -12,19 +17,91 @@ from draw import read_table  # noqa: E402
 
 MAX_WAIVERS = 2
 
+# unit benches: test list, top, file list options with {build} or {BUILD}, random-start module
+SUITES = {
+    "sched": ("dv/unit/sched/sched.list", "rsy_sched_tb",
+              "+define+RSY_{BUILD} -f dv/unit/sched/files.f", "rsy_sched"),
+    "cand": ("dv/unit/cand/tests.list", "tb_cand",
+             "+define+RSY_{BUILD} -f dv/unit/cand/files.f", "rsy_cand"),
+    "pref": ("dv/unit/pref/tests.list", "rsy_pref_tb", "-f dv/unit/pref/{build}.f", "rsy_pref"),
+    "sum": ("dv/unit/datapath/sum.list", "rsy_datapath_sum_tb",
+            "+define+RSY_{BUILD} -f dv/unit/datapath/files_sum.f", "rsy_peak"),
+    "lookup": ("dv/unit/datapath/lookup.list", "rsy_datapath_lookup_tb",
+               "+define+RSY_{BUILD} -f dv/unit/datapath/files_lookup.f", "rsy_lookup"),
+}
+TOP_LISTS = ("dv/tests/tests.list", "dv/tests/queue_tests.list", "dv/tests/mutant_tests.list")
+PROOF = "proof:"
+PROOF_TIMEOUT = 1800
+
+
+def git(*words):
+    result = subprocess.run(["git", *words], capture_output=True, text=True)
+    if result.returncode != 0:
+        sys.exit(f"git {' '.join(words)} failed: {result.stderr.strip()}")
+    return result.stdout
+
+
+def drawn_text(row):
+    """The file as it read when ROW was drawn: at the commit that added the row, or at the first
+    later commit of the file, or in the work tree, whichever first reads the row's text at its
+    line. None when none of them does."""
+    key = "\t".join(row[column] for column in ("id", "kind", "file", "line"))
+    commits = git("log", "--reverse", "--format=%H", "-S", key, "--",
+                  os.path.join(HERE, "mutants.tsv")).split()
+    versions = []
+    if commits:
+        versions = [commits[0]] + git("log", "--reverse", "--format=%H", f"{commits[0]}..HEAD",
+                                      "--", row["file"]).split()
+    number = int(row["line"])
+    for version in versions:
+        shown = subprocess.run(["git", "show", f"{version}:{row['file']}"],
+                               capture_output=True, text=True)
+        lines = shown.stdout.split("\n") if shown.returncode == 0 else []
+        if number <= len(lines) and lines[number - 1].strip() == row["old"]:
+            return lines
+    with open(row["file"]) as handle:
+        lines = handle.read().split("\n")
+    if number <= len(lines) and lines[number - 1].strip() == row["old"]:
+        return lines
+    return None
+
+
+def current_line(row, lines):
+    """The drawn line of ROW followed through later edits of its file, or 0 once it was
+    edited or removed."""
+    number = int(row["line"])
+    drawn = drawn_text(row)
+    if drawn is None:
+        return 0
+    matcher = difflib.SequenceMatcher(None, drawn, lines, autojunk=False)
+    for old_start, new_start, size in matcher.get_matching_blocks():
+        if old_start < number <= old_start + size:
+            return new_start + number - old_start
+    return 0
+
 
 def plant(row, tree):
     path = os.path.join(tree, row["file"])
     with open(path) as handle:
         lines = handle.read().split("\n")
-    number = int(row["line"])
-    if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        return False
-    indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
-    lines[number - 1] = indent + row["new"]
-    with open(path, "w") as handle:
-        handle.write("\n".join(lines))
-    return True
+    number = current_line(row, lines)
+    if number:
+        indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+        lines[number - 1] = indent + row["new"]
+        with open(path, "w") as handle:
+            handle.write("\n".join(lines))
+    return number
+
+
+def copy_tree(tree):
+    shutil.rmtree(tree, ignore_errors=True)
+    os.makedirs(tree)
+    for folder in ("rtl", "dv"):
+        shutil.copytree(folder, os.path.join(tree, folder),
+                        ignore=shutil.ignore_patterns("__pycache__"))
+    # the register package generated from the C header
+    if os.path.isdir("build/regs"):
+        shutil.copytree("build/regs", os.path.join(tree, "build/regs"))
 
 
 def known_failures(path):
@@ -38,66 +115,146 @@ def known_failures(path):
     return names
 
 
-def run_one(row, args):
-    tree = os.path.abspath(os.path.join(args.out, row["id"]))
-    shutil.rmtree(tree, ignore_errors=True)
-    os.makedirs(tree)
-    for folder in ("rtl", "dv"):
-        shutil.copytree(folder, os.path.join(tree, folder),
-                        ignore=shutil.ignore_patterns("__pycache__"))
-    # the register package generated from the C header
-    if os.path.isdir("build/regs"):
-        shutil.copytree("build/regs", os.path.join(tree, "build/regs"))
-    if not plant(row, tree):
-        return "line gone", f"{row['file']}:{row['line']} no longer reads '{row['old']}'"
+def test_setup(name, args):
+    """Lists, known failures, top, files and random start of a test named NAME or SUITE:NAME."""
+    suite, _, test = name.rpartition(":")
+    if not suite:
+        return test, list(TOP_LISTS), "dv/tests/known_failures.list", args.top, args.files, \
+            args.random_init
+    if suite not in SUITES:
+        return test, [], "", "", "", ""
+    test_list, top, files, module = SUITES[suite]
+    known = os.path.join(os.path.dirname(test_list), "known_failures.list")
+    return test, [test_list], known, top, files, args.random_init.replace("rsy_top", module)
 
-    tests_list = os.path.join(tree, "dv/tests/tests.list")
+
+def run_test(tree, name, args):
+    """Runs test NAME in TREE: (state, detail), where state is pass, fail, time-out, or why
+    it could not run (no test, build error, no result)."""
+    test, lists, known, top, files, random_init = test_setup(name, args)
+    lists = [path for path in lists if os.path.exists(os.path.join(tree, path))]
     builds = set()
-    with open(tests_list) as handle:
-        for line in handle:
-            fields = line.split()
-            if len(fields) >= 3 and fields[0] == row["test"]:
-                builds.add(fields[1])
+    for path in lists:
+        with open(os.path.join(tree, path)) as handle:
+            for line in handle:
+                fields = line.split()
+                if len(fields) >= 3 and fields[0] == test:
+                    builds.add(fields[1])
     if not builds:
-        return "no test", f"test {row['test']} is not in dv/tests/tests.list"
-    if row["test"] in known_failures(os.path.join(tree, "dv/tests/known_failures.list")):
-        return "no test", f"test {row['test']} is a known failure"
+        return "no test", f"test {name} is in none of {', '.join(lists) or 'the suites'}"
+    if test in known_failures(os.path.join(tree, known)):
+        return "no test", f"test {name} is a known failure"
+
+    def build_files(build):
+        return files.replace("{build}", build).replace("{BUILD}", build.upper())
 
     for build in sorted(builds):
-        files = args.files.replace("{build}", build)
-        command = args.compile.format(files=files, top=args.top)
+        command = args.compile.format(files=build_files(build), top=top)
         result = subprocess.run(command, shell=True, cwd=tree, capture_output=True, text=True)
-        with open(os.path.join(tree, f"compile_{build}.log"), "w") as handle:
+        log = os.path.join(tree, f"compile_{build}.log")
+        with open(log, "w") as handle:
             handle.write(command + "\n" + result.stdout + result.stderr)
         if result.returncode != 0:
-            return "build error", f"the {build} build does not compile, see {tree}/compile_{build}.log"
+            return "build error", f"the {build} build does not compile, see {log}"
 
     results_path = os.path.join(tree, "results.json")
     command = [sys.executable, os.path.join(HERE, "..", "scripts", "run_tests.py"),
-               "--tests", "dv/tests/tests.list", "--known", os.devnull, "--out", "build/test",
-               "--run", args.run, "--random-init", args.random_init, "--top", args.top,
-               "--files-large", args.files.replace("{build}", "large"),
-               "--files-small", args.files.replace("{build}", "small"),
-               "--jobs", "2", "--timeout", str(args.timeout), "--only", row["test"],
+               "--known", os.devnull, "--out", "build/test",
+               "--run", args.run, "--random-init", random_init, "--top", top,
+               "--files-large", build_files("large"), "--files-small", build_files("small"),
+               "--jobs", "2", "--timeout", str(args.timeout), "--only", test,
                "--json", results_path]
+    for path in lists:
+        command += ["--tests", path]
     with open(os.path.join(tree, "test.log"), "w") as handle:
         subprocess.run(command, cwd=tree, stdout=handle, stderr=subprocess.STDOUT)
     if not os.path.exists(results_path):
         return "no result", f"the test runner wrote no results, see {tree}/test.log"
     with open(results_path) as handle:
         results = json.load(handle)
-    failed = [test for test in results if test["reason"] and not test["timed_out"]]
-    timed_out = [test for test in results if test["timed_out"]]
+    failed = [result for result in results if result["reason"] and not result["timed_out"]]
     if failed:
-        return "killed", failed[0]["reason"]
-    if timed_out:
+        return "fail", f"{failed[0]['build']}: {failed[0]['reason']}"
+    if any(result["timed_out"] for result in results):
+        return "time-out", "wall-clock time-out"
+    return "pass", f"{name} passed"
+
+
+def run_proof(tree, name, row):
+    """Runs dv/mutants/proofs/NAME.sby, or every NAME_*.sby, in TREE. Each proof may read gold.v
+    (the file under test as it stands) and gate.v (the same file with the fault), their modules
+    renamed with those suffixes."""
+    folder = os.path.join(tree, "dv/mutants/proofs")
+    scripts = sorted(glob.glob(os.path.join(folder, name + ".sby"))
+                     + glob.glob(os.path.join(folder, name + "_*.sby")))
+    if not scripts:
+        return None, f"no proof {name}.sby or {name}_*.sby in dv/mutants/proofs"
+    for suffix, path in (("gold", row["file"]), ("gate", os.path.join(tree, row["file"]))):
+        with open(path) as handle:
+            text = handle.read()
+        text = re.sub(r"^(\s*module\s+)(\w+)", rf"\1\2_{suffix}", text, flags=re.M)
+        with open(os.path.join(folder, suffix + ".v"), "w") as handle:
+            handle.write(text)
+    for script in scripts:
+        proof = os.path.basename(script)[:-len(".sby")]
+        work = os.path.join(tree, "proof_" + proof)
+        log = os.path.join(tree, f"proof_{proof}.log")
+        command = ["timeout", str(PROOF_TIMEOUT), "sby", "-f", "-d", work, proof + ".sby"]
+        with open(log, "w") as handle:
+            subprocess.run(command, cwd=folder, stdout=handle, stderr=subprocess.STDOUT)
+        status_path = os.path.join(work, "status")
+        status = open(status_path).read().split() if os.path.exists(status_path) else []
+        if status[:1] != ["PASS"]:
+            return False, f"{proof}.sby ended {' '.join(status) or 'without a status'}, see {log}"
+    return True, " and ".join(os.path.basename(script) for script in scripts) + " passed"
+
+
+class Baseline:
+    """Each test once on a clean copy, so that a test that fails without any fault kills
+    nothing."""
+
+    def __init__(self, args):
+        self.args = args
+        self.lock = threading.Lock()
+        self.results = {}
+
+    def result(self, name):
+        with self.lock:
+            if name not in self.results:
+                tree = os.path.abspath(os.path.join(self.args.out, "clean", name.replace(":", "_")))
+                copy_tree(tree)
+                self.results[name] = run_test(tree, name, self.args)
+            return self.results[name]
+
+
+def run_one(row, args, baseline):
+    tree = os.path.abspath(os.path.join(args.out, row["id"]))
+    copy_tree(tree)
+    if not plant(row, tree):
+        return "line gone", f"{row['file']}:{row['line']} as drawn has been edited or removed"
+
+    if row["test"].startswith(PROOF):
+        proved, detail = run_proof(tree, row["test"][len(PROOF):], row)
+        if proved is None:
+            return "no test", detail
+        return ("equivalent" if proved else "unproved"), detail
+
+    state, detail = baseline.result(row["test"])
+    if state != "pass":
+        return "no test", f"{row['test']} does not pass without the fault ({detail})"
+    state, detail = run_test(tree, row["test"], args)
+    if state == "fail":
+        return "killed", detail
+    if state == "time-out":
         return "time-out", "wall-clock time-out, which is no kill"
-    return "survived", f"{row['test']} passed with the fault in place"
+    if state == "pass":
+        return "survived", f"{row['test']} passed with the fault in place"
+    return state, detail
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("ids", nargs="*", help="mutant ids, or none for every row with a test")
+    parser.add_argument("ids", nargs="*", help="mutant ids, or none for every row")
     parser.add_argument("--table", default=os.path.join(HERE, "mutants.tsv"))
     parser.add_argument("--out", default="build/mutants")
     parser.add_argument("--run", required=True)
@@ -106,6 +263,9 @@ def main():
     parser.add_argument("--files", required=True, help="file list options, with {build}")
     parser.add_argument("--top", default="rsy_tb")
     parser.add_argument("--timeout", type=int, default=3600)
+    parser.add_argument("--parallel", type=int, default=2, help="mutants run at once")
+    parser.add_argument("--test", default="", help="run the chosen rows against this test instead")
+    parser.add_argument("--results", default="results.tsv", help="summary file in --out")
     args = parser.parse_args()
 
     if not os.path.exists(args.table):
@@ -120,34 +280,51 @@ def main():
         if missing:
             sys.exit(f"no such mutant: {' '.join(sorted(missing))}")
     else:
-        chosen = [row for row in rows if row.get("test")]
-    unassigned = [row["id"] for row in rows if not row.get("test")]
+        chosen = rows
     if not chosen:
-        sys.exit(f"no mutant of {args.table} has a test assigned")
+        sys.exit(f"{args.table} has no rows")
+    if args.test:
+        chosen = [dict(row, test=args.test) for row in chosen]
 
     os.makedirs(args.out, exist_ok=True)
+    baseline = Baseline(args)
+
+    def outcome_of(row):
+        if not row.get("test"):
+            return "no test", "no test assigned"
+        return run_one(row, args, baseline)
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.parallel)) as pool:
+        outcomes = list(pool.map(outcome_of, chosen))
+
     tally = {}
     bad = []
-    with open(os.path.join(args.out, "results.tsv"), "w") as summary:
-        for row in chosen:
-            if not row.get("test"):
-                outcome, detail = "no test", "no test assigned"
-            else:
-                outcome, detail = run_one(row, args)
-            waived = outcome != "killed" and bool(row.get("waiver"))
-            word = f"{outcome} (waived: {row['waiver']})" if waived else outcome
-            print(f"{row['id']} {row['kind']:8} {row['file']}:{row['line']} {row['operator']} "
-                  f"{row['test'] or '-'}: {word}. {detail}", flush=True)
-            summary.write(f"{row['id']}\t{row['test']}\t{outcome}\t{detail}\n")
-            tally[outcome] = tally.get(outcome, 0) + 1
-            if outcome != "killed" and not waived:
-                bad.append(row["id"])
+    lines = {}
+    for row, (outcome, detail) in zip(chosen, outcomes):
+        # only a survivor can be waived: a build error or a lost line takes the row out
+        waived = outcome in ("survived", "time-out") and bool(row.get("waiver"))
+        word = f"{outcome} (waived: {row['waiver']})" if waived else outcome
+        print(f"{row['id']} {row['kind']:8} {row['file']}:{row['line']} {row['operator']} "
+              f"{row['test'] or '-'}: {word}. {detail}", flush=True)
+        lines[row["id"]] = f"{row['id']}\t{row['test']}\t{outcome}\t{detail}\n"
+        tally[outcome] = tally.get(outcome, 0) + 1
+        if outcome not in ("killed", "equivalent") and not waived:
+            bad.append(row["id"])
+
+    # a run of some rows keeps the other rows' last results
+    results_path = os.path.join(args.out, args.results)
+    if args.ids and os.path.exists(results_path):
+        with open(results_path) as handle:
+            for line in handle:
+                lines.setdefault(line.split("\t", 1)[0], line)
+    with open(results_path, "w") as summary:
+        for row in rows:
+            if row["id"] in lines:
+                summary.write(lines[row["id"]])
 
     counts = ", ".join(f"{word} {count}" for word, count in sorted(tally.items()))
-    print(f"{len(chosen)} mutants run: {counts}; waived {len(waivers)}; "
-          f"without a test {len(unassigned)}")
-    if bad:
-        print(f"not killed and not waived: {' '.join(bad)}")
+    print(f"mutants: {len(chosen)} run, {counts}; {len(waivers)} waived; "
+          f"{len(bad)} not killed and not waived{': ' + ' '.join(bad) if bad else ''}")
     sys.exit(1 if bad else 0)
 
 

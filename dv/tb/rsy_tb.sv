@@ -263,6 +263,7 @@ module rsy_tb;
 
   `include "rsy_tests.svh"
   `include "rsy_queue_tests.svh"
+  `include "rsy_mutant_tests.svh"
 
   initial begin
     rst_n = 1;
@@ -301,6 +302,7 @@ module rsy_tb;
       default: begin
         bit found;
         run_queue_test(test_name, found);
+        if (!found) run_mutant_test(test_name, found);
         if (!found) fail($sformatf("unknown test '%0s'", test_name));
       end
     endcase

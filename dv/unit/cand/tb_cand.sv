@@ -1345,6 +1345,13 @@ module tb_cand;
         interval_boundary_jobs();
         check_counters();
       end
+      "interval_write": begin
+        traffic_setup(8);
+        fork host_doorbell(); join_none
+        interval_on = 1'b1;
+        quota_change_at_boundary();
+        check_counters();
+      end
       "errors": begin
         traffic_setup(8);
         fork host_doorbell(); join_none
@@ -1527,6 +1534,36 @@ module tb_cand;
     dispatch(job);
     wait_all_done();
     if (cycle - start > 3800) fail("second interval job ran past its interval");
+    reg_write(RSY_REG_INTERVAL, 0);
+  endtask
+
+  // a QUOTA_INTERVAL change swept over the cycles around an interval boundary: whichever side
+  // of the boundary it lands on, the new interval must accept exactly the new quota
+  task automatic quota_change_at_boundary();
+    localparam int PERIOD = 2000;
+    job_c job;
+    int start;
+    quota_spectrum[0] = 64;
+    reg_write(qreg(0, RSY_QR_QUOTA_SPECTRUM), 64);
+    for (int offset = -8; offset <= 8; offset++) begin
+      for (int rising = 0; rising < 2; rising++) begin
+        int old_quota = rising ? 3 : 12;
+        int new_quota = rising ? 12 : 3;
+        reg_write(qreg(0, RSY_QR_QUOTA_INTERVAL), old_quota);
+        reg_write(RSY_REG_INTERVAL, PERIOD);
+        start = cycle;
+        while (cycle - start < PERIOD + offset) @(negedge clk);
+        reg_write(qreg(0, RSY_QR_QUOTA_INTERVAL), new_quota);
+        repeat (16) @(negedge clk);
+        quota_interval[0] = new_quota;
+        interval_count[0] = 0;
+        job = make_job(0, 8, 100, 1'b0, -1, 1'b0, 1'b0);
+        dispatch(job);
+        wait_all_done();
+        if (cycle - start > 2 * PERIOD)
+          fail($sformatf("quota change at offset %0d: job ran into the next interval", offset));
+      end
+    end
     reg_write(RSY_REG_INTERVAL, 0);
   endtask
 
