@@ -55,8 +55,17 @@ def read_known(path):
     if not os.path.exists(path):
         return known
     for number, fields in read_rows(path, 3):
-        known[(fields[0], fields[1])] = " ".join(fields[2:])
+        # an optional seed=N narrows the entry to one seed
+        if fields[2].startswith("seed="):
+            known[(fields[0], fields[1], fields[2][5:])] = " ".join(fields[3:])
+        else:
+            known[(fields[0], fields[1])] = " ".join(fields[2:])
     return known
+
+
+def is_known(known, test):
+    return ((test["name"], test["build"]) in known
+            or (test["name"], test["build"], str(test["seed"])) in known)
 
 
 def expand(template, **values):
@@ -194,11 +203,11 @@ def main():
                 test = future.result()
                 key = (test["name"], test["build"])
                 if test["reason"]:
-                    word = "KNOWN" if key in known else "FAIL"
+                    word = "KNOWN" if is_known(known, test) else "FAIL"
                     detail = test["reason"]
                 else:
                     word = "PASS"
-                    detail = "listed as a known failure but passed" if key in known else ""
+                    detail = "listed as a known failure but passed" if is_known(known, test) else ""
                 test["word"] = word
                 print(f"{word:5} {test['name']} {test['build']} seed {test['seed']} "
                       f"{test['seconds']:.1f} s {detail} ({test['log']})".rstrip(), flush=True)

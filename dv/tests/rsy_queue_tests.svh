@@ -2179,6 +2179,633 @@ task automatic test_header_map();
   queue_closing();
 endtask
 
+// 22. a flooding queue with a quarter of the other's quantum that posts each job only after the
+// previous completion
+localparam int unsigned REVIEW_FLOODER = 0;
+localparam int unsigned REVIEW_BACKLOGGED = 1;
+
+task automatic review_rates(bit flood, int unsigned nbins, int unsigned backlog,
+                           longint unsigned window, output real rate);
+  bit feeding = 1;
+  bit measured = 0;
+  int unsigned completed_before = host.completed.size();
+  int unsigned backlog_dispatched = 0;
+  int unsigned flood_dispatched = 0;
+  longint unsigned charged = 0;
+  longint unsigned backlog_charged = 0;
+  longint unsigned flood_bins = 0;
+  int unsigned jobs = 0;
+  string label = flood ? "flooding" : "ordinary";
+
+  // both runs use the same rings, quanta and quotas, only the flooder's thresholds and W differ
+  move_rings(REVIEW_FLOODER, 7, 15, nbins / 4, nbins * LEVELS);
+  move_rings(REVIEW_BACKLOGGED, 9, 13, nbins, 1024);
+  for (int j = 0; j < backlog; j++) host.post(make_job(REVIEW_BACKLOGGED, nbins, ORDINARY), 0);
+  host.ring(REVIEW_BACKLOGGED);
+  clear_monitors();
+  host.enable(REVIEW_BACKLOGGED);
+  host.enable(REVIEW_FLOODER);
+
+  fork
+    begin
+      while (dispatch_count(REVIEW_FLOODER) == 0 || dispatch_count(REVIEW_BACKLOGGED) == 0)
+        @(posedge clk);
+      count_bins = 1;
+      repeat (window) @(posedge clk);
+      count_bins = 0;
+      backlog_dispatched = dispatch_count(REVIEW_BACKLOGGED);
+      flood_dispatched = dispatch_count(REVIEW_FLOODER);
+      flood_bins = queue_bins[REVIEW_FLOODER];
+      measured = 1;
+      feeding = 0;
+    end
+    begin
+      served_apart[REVIEW_FLOODER] = 1;
+      while (feeding) begin
+        rsy_job job = make_job(REVIEW_FLOODER, nbins, flood ? FLOOD : ORDINARY);
+        host.post(job);
+        while (!job.done) begin
+          host.idle(SERVICE_POLL);
+          serve(REVIEW_FLOODER);
+        end
+      end
+      served_apart[REVIEW_FLOODER] = 0;
+    end
+    serve_until_done(8'(1 << REVIEW_BACKLOGGED));
+  join
+  serve_until_done();
+  require(measured, "the measurement window did not close");
+  require(backlog_dispatched < backlog,
+          $sformatf("%0s run: the backlogged queue ran out of jobs inside the window", label));
+
+  for (int i = completed_before; i < host.completed.size(); i++)
+    if (host.completed[i].queue == REVIEW_FLOODER) begin
+      charged += host.completed[i].completion[RSY_CW_CHARGE];
+      jobs++;
+    end else begin
+      backlog_charged += host.completed[i].completion[RSY_CW_CHARGE];
+    end
+  if (flood)
+    require(charged > 0, "no flooding job was charged for credit, so the drain was never outrun");
+  require(flood_dispatched >= 4,
+          $sformatf("%0s run: the flooding queue was dispatched %0d times in the window", label,
+                    flood_dispatched));
+  rate = real'(queue_bins[REVIEW_BACKLOGGED]) / real'(window);
+  $display("%0s: %0s run, queue %0d issued %0d bins and queue %0d issued %0d bins in %0d cycles",
+           test_name, label, REVIEW_BACKLOGGED, queue_bins[REVIEW_BACKLOGGED], REVIEW_FLOODER,
+           flood_bins, window);
+  $display("%0s: %0s run, queue %0d dispatched %0d times in the window, %0d jobs charged %0d cycles for credit",
+           test_name, label, REVIEW_FLOODER, flood_dispatched, jobs, charged);
+  $display("%0s: %0s run, the jobs of queue %0d were charged %0d cycles for credit", test_name,
+           label, REVIEW_BACKLOGGED, backlog_charged);
+  host.enable(REVIEW_FLOODER, 0);
+  host.enable(REVIEW_BACKLOGGED, 0);
+endtask
+
+task automatic test_isolation_review();
+  int unsigned nbins = 1024;
+  longint unsigned window = 256 * nbins;
+  int unsigned window_spectra;
+  real base;
+  real loaded;
+  real cut = 100.0;
+  if ($value$plusargs("ISOLATION_WINDOW=%d", window_spectra)) window = window_spectra * nbins;
+  begin_queue_test(3000000);
+  review_rates(0, nbins, 280, window, base);
+  review_rates(1, nbins, 280, window, loaded);
+  queue_closing();
+  if (base <= 0.0) begin
+    fail("the backlogged queue issued nothing in the ordinary run");
+  end else begin
+    cut = 100.0 * (base - loaded) / base;
+    $display("%0s: queue %0d %0.4f bins per cycle, %0.4f with the flood, cut %0.2f%%", test_name,
+             REVIEW_BACKLOGGED, base, loaded, cut);
+  end
+  $display("ISOLATION_REVIEW %0s %0.2f", build_name, cut);
+  if (cut >= ISOLATION_LIMIT)
+    fail($sformatf("the backlogged queue lost %0.2f%% of its bins per cycle to the flooding queue",
+                   cut));
+endtask
+
+// completion responses held back in the memory
+
+int hold_queue = -1;
+bit hold_set = 0;
+bit hold_missed = 0;
+longint unsigned hold_address;
+longint unsigned hold_cycle;
+
+function automatic bit in_desc_ring(int unsigned queue, longint unsigned address);
+  rsy_queue_state state = host.queues[queue];
+  return state.configured && address >= state.desc_base
+      && address < state.desc_base + RSY_DESC_BYTES * (64'd1 << state.desc_size_log2);
+endfunction
+
+// the memory has no hold of its own. A response is queued on the edge of its last W beat with a
+// ready cycle at least one ahead, so moving that cycle out on the next falling edge keeps it
+// from being offered until the release.
+always @(negedge clk) begin
+  if (hold_queue >= 0 && !hold_set) begin
+    foreach (u_hbm.responses[i]) begin
+      if (!hold_set && u_hbm.responses[i].id == hold_queue
+          && in_desc_ring(hold_queue, u_hbm.responses[i].address)) begin
+        if (u_hbm.b_current == i) begin
+          hold_missed = 1;
+        end else begin
+          u_hbm.responses[i].ready_cycle = '1;
+          hold_address = u_hbm.responses[i].address;
+          hold_cycle = cycles;
+          hold_set = 1;
+        end
+      end
+    end
+  end
+end
+
+function automatic void release_hold();
+  foreach (u_hbm.responses[i])
+    if (hold_set && u_hbm.responses[i].id == hold_queue
+        && u_hbm.responses[i].address == hold_address)
+      u_hbm.responses[i].ready_cycle = u_hbm.cycle;
+  hold_queue = -1;
+  hold_set = 0;
+endfunction
+
+// the completion was written before the abort, so every record stands whichever status it gives
+function automatic int unsigned settled_status(rsy_job job, string what);
+  int unsigned status = job.completion[RSY_CW_STATUS] & 7;
+  if (!job.done) begin
+    fail($sformatf("%0s: the job has not completed", what));
+    return 7;
+  end
+  if (status != RSY_ST_OK && status != RSY_ST_ABORTED)
+    fail($sformatf("%0s: status %0d", what, status));
+  if (job.completion[RSY_CW_RECORDS] != job.accepted.size()
+      || job.completion[RSY_CW_BINS] != job.nbins)
+    fail($sformatf("%0s: status %0d with %0d records and %0d bins, the job wrote %0d and issued %0d",
+                   what, status, job.completion[RSY_CW_RECORDS], job.completion[RSY_CW_BINS],
+                   job.accepted.size(), job.nbins));
+  return status;
+endfunction
+
+// 23. abort while the job's completion write is outstanding
+task automatic test_abort_completion_outstanding();
+  localparam int unsigned Q = 0;
+  localparam int unsigned OTHER = 1;
+  localparam int unsigned HOLD_CYCLES = 1500;
+  localparam int unsigned TRIALS = 10;
+  rsy_job job;
+  rsy_job long_job;
+  longint unsigned abort_cycle;
+  longint unsigned released;
+  longint unsigned done_cycle;
+  longint unsigned limit;
+  bit [31:0] value;
+  int unsigned other_slot = 2;
+  longint unsigned other_bins;
+  int unsigned status;
+  int unsigned outcomes[8];
+  int unsigned outstanding_at_abort = 0;
+  begin_queue_test(1500000);
+  foreach (outcomes[i]) outcomes[i] = 0;
+  u_hbm.set_quick();
+  host.setup_queue(Q, 6, 14, 4096, 4096);
+  host.setup_queue(OTHER, 6, 14, 4096, 4096);
+
+  // a: the completion response held while the abort lands
+  progress("abort with the completion response held");
+  job = make_job(Q, 16 * BINS_PER_BEAT, ORDINARY, 1);
+  job.allowed_status = (1 << RSY_ST_OK) | (1 << RSY_ST_ABORTED);
+  host.post(job);
+  require(job.accepted.size() > 0, "the held job has no records");
+  long_job = make_job(OTHER, 256 * BINS_PER_BEAT, ORDINARY, 1);
+  host.post(long_job);
+  host.post(make_job(OTHER, 32 * BINS_PER_BEAT, ORDINARY, 1));
+  hold_missed = 0;
+  hold_queue = Q;
+  host.enable(Q);
+  while (dispatch_count(Q) == 0) @(posedge clk);
+  host.enable(OTHER);
+  limit = cycles + 50000;
+  while (!hold_set && !hold_missed && cycles < limit) @(posedge clk);
+  require(hold_set && !hold_missed, "the completion response was not caught before it was offered");
+  foreach (dispatches[i]) if (dispatches[i].tag == long_job.tag) other_slot = dispatches[i].slot;
+  require(other_slot < 2, "the other queue's long job was not dispatched before the hold");
+  other_bins = other_slot < 2 ? slot_bins[other_slot] : 0;
+  require(other_bins < long_job.nbins,
+          $sformatf("the other queue's job had issued %0d of %0d bins at the hold", other_bins,
+                    long_job.nbins));
+  repeat (20) @(posedge clk);
+  require(completion_writes[Q].size() == 1,
+          $sformatf("%0d completion writes of the queue at the hold", completion_writes[Q].size()));
+  abort_queue(Q, abort_cycle);
+  host.idle(HOLD_CYCLES);
+  read_status(Q, value);
+  require(!value[RSY_QS_ABORT_DONE] && value[RSY_QS_BUSY] && !value[RSY_QS_IDLE],
+          $sformatf("QSTATUS 0x%0h with the completion response held", value));
+  host.apb.read_expect(queue_register(Q, RSY_QR_DESC_HEAD), 0,
+                       "DESC_HEAD with the completion response held");
+  host.apb.read_expect(queue_register(Q, RSY_QR_CAND_TAIL), 0,
+                       "CAND_TAIL with the completion response held");
+  require(other_slot < 2 && slot_bins[other_slot] > other_bins,
+          $sformatf("the other job slot issued no bin in %0d cycles of the hold", HOLD_CYCLES));
+  $display("%0s: the other job slot issued %0d bins while the completion response was held",
+           test_name, other_slot < 2 ? slot_bins[other_slot] - other_bins : 0);
+  release_hold();
+  released = cycles;
+  wait_status(Q, RSY_QS_ABORT_DONE, 1, 500, "abort done after the completion response");
+  done_cycle = cycles;
+  host.apb.read_ok(queue_register(Q, RSY_QR_IRQ_STATUS), value);
+  require(value[RSY_QI_ABORT_DONE], $sformatf("IRQ_STATUS 0x%0h without ABORT_DONE", value));
+  host.apb.write_ok(queue_register(Q, RSY_QR_IRQ_STATUS), 1 << RSY_QI_ABORT_DONE);
+  serve(Q);
+  status = settled_status(job, "job aborted with its completion response held");
+  outcomes[status]++;
+  host.idle(100);
+  no_writes_since(Q, released, "after the held response was released");
+  require(completion_writes[Q].size() == 1,
+          $sformatf("%0d completion writes for one job", completion_writes[Q].size()));
+  $display("%0s: held response, status %0d, abort done %0d cycles after the release", test_name,
+           status, done_cycle - released);
+
+  // b: the abort timed on the completion's AW, with the memory's own response delay
+  progress("abort timed on the completion write");
+  for (int trial = 0; trial < TRIALS; trial++) begin
+    int unsigned writes = completion_writes[Q].size();
+    int unsigned responses;
+    reenable(Q);
+    job = make_job(Q, 8 * BINS_PER_BEAT, ORDINARY, 1);
+    job.allowed_status = (1 << RSY_ST_OK) | (1 << RSY_ST_ABORTED);
+    host.post(job);
+    if (trial % 2 == 0) host.post(make_job(OTHER, 32 * BINS_PER_BEAT, ORDINARY));
+    limit = cycles + 20000;
+    while (completion_writes[Q].size() == writes && cycles < limit) @(posedge clk);
+    require(completion_writes[Q].size() == writes + 1, "no completion write of the queue");
+    responses = u_hbm.completion_responses[Q];
+    repeat (trial % 5) @(posedge clk);
+    abort_queue(Q, abort_cycle);
+    if (u_hbm.completion_responses[Q] == responses) outstanding_at_abort++;
+    wait_status(Q, RSY_QS_ABORT_DONE, 1, 2000, "abort done after a timed abort");
+    done_cycle = cycles;
+    while (!job.done && cycles < done_cycle + 2000) serve_all();
+    status = settled_status(job, $sformatf("trial %0d", trial));
+    outcomes[status]++;
+    host.idle(50);
+    no_writes_since(Q, done_cycle, "after abort done");
+    require(completion_writes[Q].size() == writes + 1,
+            $sformatf("trial %0d: %0d completion writes for one job", trial,
+                      completion_writes[Q].size() - writes));
+  end
+  $display("%0s: %0d of %0d timed aborts landed with the completion response outstanding",
+           test_name, outstanding_at_abort, TRIALS);
+  $display("%0s: outcomes OK %0d, ABORTED %0d", test_name, outcomes[RSY_ST_OK],
+           outcomes[RSY_ST_ABORTED]);
+  require(outstanding_at_abort > 0, "no timed abort landed before the completion response");
+
+  // both queues run normally afterwards
+  reenable(Q);
+  host.post(make_job(Q, 32 * BINS_PER_BEAT, ORDINARY));
+  host.post(make_job(OTHER, 32 * BINS_PER_BEAT, ORDINARY));
+  serve_until_done();
+  queue_closing();
+endtask
+
+// 24. INTERVAL rewritten twice in mid-run, the second time to 0
+longint unsigned rewrite_start[3];
+int unsigned rewrite_length[3];
+localparam longint SEGMENT_SPAN = 64'd1000000000;
+
+// interval of a cycle counted from the latest INTERVAL write, or -1 with no limit
+function automatic longint rewrite_window(longint unsigned cycle, int delta);
+  longint moment = longint'(cycle) + delta;
+  for (int s = 2; s >= 0; s--)
+    if (moment >= longint'(rewrite_start[s])) begin
+      if (rewrite_length[s] == 0) return -1;
+      return s * SEGMENT_SPAN + (moment - longint'(rewrite_start[s])) / rewrite_length[s];
+    end
+  return -1;
+endfunction
+
+// every interval accepts at most the quota and drops only once the quota is used. With carry
+// the count is kept across a write to INTERVAL instead of cleared.
+function automatic bit rewrite_fits(int unsigned queue, int unsigned quota, int delta, bit carry);
+  int unsigned index = 0;
+  longint window = -2;
+  int unsigned count = 0;
+  foreach (hits[i]) begin
+    longint slot_window;
+    if (hits[i].queue != queue) continue;
+    if (index >= interval_flags[queue].size()) break;
+    slot_window = rewrite_window(hits[i].cycle, delta);
+    if (slot_window != window) begin
+      if (!(carry && slot_window >= 0 && window >= 0 && slot_window / SEGMENT_SPAN != window / SEGMENT_SPAN))
+        count = 0;
+      window = slot_window;
+    end
+    if (!spectrum_drop_flags[queue][index]) begin
+      if (slot_window < 0) begin
+        if (!interval_flags[queue][index]) return 0;
+      end else if (interval_flags[queue][index]) begin
+        if (count >= quota) return 0;
+        count++;
+      end else if (count < quota) begin
+        return 0;
+      end
+    end
+    index++;
+  end
+  return 1;
+endfunction
+
+function automatic int rewrite_delta(int unsigned quota[2], bit carry);
+  for (int delta = -8; delta <= 24; delta++) begin
+    bit holds = 1;
+    for (int q = 0; q < 2; q++) if (!rewrite_fits(q, quota[q], delta, carry)) holds = 0;
+    if (holds) return delta;
+  end
+  return -1000;
+endfunction
+
+task automatic test_interval_rewrite();
+  int unsigned interval_quota[2] = '{10, 6};
+  int unsigned candidates[2] = '{0, 0};
+  int unsigned total = 0;
+  int delta;
+  rsy_job jobs[$];
+  begin_queue_test(1000000);
+  rewrite_length = '{256, 96, 0};
+  host.setup_queue(0, 6, 12, 1024, 60);
+  host.setup_queue(1, 6, 12, 1024, 4096);
+  foreach (interval_quota[q]) begin
+    host.apb.write_ok(queue_register(q, RSY_QR_QUOTA_INTERVAL), interval_quota[q]);
+    interval_mode[q] = 1;
+  end
+  for (int j = 0; j < 8; j++) begin
+    rsy_job job = make_job(j % 2, 48 * BINS_PER_BEAT, ORDINARY, 1);
+    int unsigned thresh[];
+    noise_thresholds(1, thresh);
+    job.thresh = thresh;
+    job.window = 2;
+    host.post(job, 0);
+    candidates[j%2] += job.candidates.size();
+    jobs.push_back(job);
+  end
+  total = candidates[0] + candidates[1];
+  log_hits = 1;
+  host.apb.write_ok(RSY_REG_INTERVAL, rewrite_length[0]);
+  rewrite_start[0] = cycles;
+  rewrite_start[1] = '1;
+  rewrite_start[2] = '1;
+  host.ring(0);
+  host.ring(1);
+  host.enable(0);
+  host.enable(1);
+  fork
+    serve_until_done();
+    begin
+      while (hits.size() < total / 3 && !host.all_done()) @(posedge clk);
+      host.apb.write_ok(RSY_REG_INTERVAL, rewrite_length[1]);
+      rewrite_start[1] = cycles;
+      while (hits.size() < 2 * total / 3 && !host.all_done()) @(posedge clk);
+      host.apb.write_ok(RSY_REG_INTERVAL, rewrite_length[2]);
+      rewrite_start[2] = cycles;
+    end
+  join
+  log_hits = 0;
+  queue_closing();
+
+  // the peak stream of each queue must be the model's candidates in order
+  for (int q = 0; q < 2; q++) begin
+    int unsigned seen = 0;
+    int unsigned earlier = 0;
+    int unsigned between = 0;
+    foreach (hits[i])
+      if (hits[i].queue == q) begin
+        seen++;
+        if (hits[i].cycle < rewrite_start[1]) earlier++;
+        else if (hits[i].cycle < rewrite_start[2]) between++;
+      end
+    require(seen == interval_flags[q].size() && seen == candidates[q],
+            $sformatf("queue %0d: %0d candidates left the peak units, the model gives %0d", q,
+                      seen, candidates[q]));
+    require(earlier > 2 * interval_quota[q] && between > 2 * interval_quota[q],
+            $sformatf("queue %0d: %0d candidates before the rewrite and %0d between the writes", q,
+                      earlier, between));
+  end
+
+  // counters: every candidate was accepted or dropped for exactly one reason
+  for (int q = 0; q < 2; q++) begin
+    bit [31:0] records;
+    bit [31:0] drop_spectrum;
+    bit [31:0] drop_interval;
+    host.apb.read_ok(queue_register(q, RSY_QR_RECORDS), records);
+    host.apb.read_ok(queue_register(q, RSY_QR_DROP_SPECTRUM), drop_spectrum);
+    host.apb.read_ok(queue_register(q, RSY_QR_DROP_INTERVAL), drop_interval);
+    require(records + drop_spectrum + drop_interval == candidates[q],
+            $sformatf("queue %0d: %0d records, %0d spectrum drops and %0d interval drops for %0d candidates",
+                      q, records, drop_spectrum, drop_interval, candidates[q]));
+    $display("%0s: queue %0d, %0d candidates, %0d records, %0d spectrum drops, %0d interval drops",
+             test_name, q, candidates[q], records, drop_spectrum, drop_interval);
+  end
+
+  // intervals measured from each write
+  delta = rewrite_delta(interval_quota, 0);
+  if (delta == -1000) begin
+    int carried = rewrite_delta(interval_quota, 1);
+    if (carried != -1000)
+      fail($sformatf("%0s: the intervals fit only if the count is kept across an INTERVAL write (filter %0d cycles after the peak outputs)",
+                     test_name, carried));
+    else fail($sformatf("%0s: no filter latency fits every interval to its quota", test_name));
+  end else begin
+    $display("%0s: accepted and dropped records fit the intervals with the filter %0d cycles after the peak outputs",
+             test_name, delta);
+    for (int q = 0; q < 2; q++) begin
+      int unsigned index = 0;
+      longint window = -2;
+      int unsigned count = 0;
+      int unsigned windows[3] = '{0, 0, 0};
+      int unsigned full[3] = '{0, 0, 0};
+      int unsigned drops[3] = '{0, 0, 0};
+      foreach (hits[i]) begin
+        longint slot_window;
+        int segment;
+        if (hits[i].queue != q || index >= interval_flags[q].size()) continue;
+        slot_window = rewrite_window(hits[i].cycle, delta);
+        segment = slot_window < 0 ? 2 : int'(slot_window / SEGMENT_SPAN);
+        if (slot_window != window) begin
+          window = slot_window;
+          windows[segment]++;
+          count = 0;
+        end
+        if (interval_flags[q][index]) begin
+          count++;
+          if (count == interval_quota[q] && slot_window >= 0) full[segment]++;
+        end else if (!spectrum_drop_flags[q][index]) begin
+          drops[segment]++;
+        end
+        index++;
+      end
+      for (int s = 0; s < 3; s++)
+        $display("%0s: queue %0d, INTERVAL %0d: candidates in %0d intervals, %0d filled the quota, %0d interval drops",
+                 test_name, q, rewrite_length[s], windows[s], full[s], drops[s]);
+      require(drops[0] > 0 && drops[1] > 0 && full[1] > 0,
+              $sformatf("queue %0d: stimulus gave %0d and %0d interval drops around the rewrite",
+                        q, drops[0], drops[1]));
+    end
+  end
+endtask
+
+// 25. a queue whose spectrum needs many visits, then the largest quantum, then the first again
+function automatic int first_dispatch(int unsigned queue, int unsigned from);
+  for (int i = from; i < dispatches.size(); i++) if (dispatches[i].queue == queue) return i;
+  return -1;
+endfunction
+
+function automatic int unsigned dispatches_between(int unsigned queue, longint unsigned from,
+                                                   longint unsigned last);
+  int unsigned count = 0;
+  foreach (dispatches[i])
+    if (dispatches[i].queue == queue && dispatches[i].cycle > from && dispatches[i].cycle < last)
+      count++;
+  return count;
+endfunction
+
+bit backlog_feeding = 0;
+
+task automatic keep_backlogged(int unsigned queue, int unsigned nbins, int unsigned depth);
+  while (backlog_feeding) begin
+    if (host.queues[queue].pending.size() < depth) host.post(make_job(queue, nbins, QUIET));
+    else @(posedge clk);
+  end
+endtask
+
+// the slow queue's dispatch after its descriptor arrives, and the gaps between its dispatches
+task automatic check_slow_gaps(int unsigned slow, int unsigned other, int unsigned arrivals,
+                               int unsigned from, int unsigned visits, string label);
+  int first = first_dispatch(slow, from);
+  int previous;
+  int unsigned gap;
+  string gaps = "";
+  if (first < 0 || desc_returns[slow].size() <= arrivals) begin
+    fail($sformatf("%0s: %0s, the slow queue was not dispatched", test_name, label));
+    return;
+  end
+  gap = dispatches_between(other, desc_returns[slow][arrivals], dispatches[first].cycle);
+  $display("%0s: %0s, %0d dispatches of queue %0d before the first of queue %0d", test_name, label,
+           gap, other, slow);
+  if (gap + 1 < visits || gap > visits + 1)
+    fail($sformatf("%0s: %0s, queue %0d waited %0d dispatches of queue %0d, it needs %0d visits",
+                   test_name, label, slow, gap, other, visits));
+  previous = first;
+  for (int i = first + 1; i < dispatches.size(); i++) begin
+    if (dispatches[i].queue != slow) continue;
+    gap = dispatches_between(other, dispatches[previous].cycle, dispatches[i].cycle);
+    gaps = {gaps, $sformatf(" %0d", gap)};
+    if (gap + 1 < visits || gap > visits + 1)
+      fail($sformatf("%0s: %0s, %0d dispatches of queue %0d between dispatches %0d and %0d of queue %0d",
+                     test_name, label, gap, other, previous, i, slow));
+    previous = i;
+  end
+  if (gaps != "")
+    $display("%0s: %0s, dispatches of queue %0d between later ones of queue %0d:%0s", test_name,
+             label, other, slow, gaps);
+endtask
+
+task automatic test_deficit_saturation();
+  localparam int unsigned SLOW = 0;
+  localparam int unsigned OTHER = 1;
+  localparam int unsigned VISITS = 15;
+  int unsigned small_quantum = 256;
+  int unsigned slow_bins = VISITS * small_quantum;
+  int unsigned other_bins = 1024;
+  int unsigned largest_quantum = (1 << 24) - 1;
+  int unsigned quantum[QUEUES];
+  int unsigned equal[QUEUES];
+  bit [7:0] pair = '0;
+  int unsigned arrivals;
+  int unsigned mark;
+  int first;
+  real worst;
+  begin_queue_test(1500000);
+  u_hbm.set_quick();
+  foreach (quantum[q]) begin
+    quantum[q] = 0;
+    equal[q] = 0;
+  end
+  quantum[SLOW] = small_quantum;
+  quantum[OTHER] = other_bins;
+  equal[SLOW] = 1;
+  equal[OTHER] = 1;
+  pair[SLOW] = 1;
+  pair[OTHER] = 1;
+  host.setup_queue(SLOW, 6, 4, small_quantum, 0);
+  host.setup_queue(OTHER, 7, 4, other_bins, 0);
+  host.enable(SLOW);
+  host.enable(OTHER);
+  backlog_feeding = 1;
+  fork
+    keep_backlogged(OTHER, other_bins, 24);
+  join_none
+  while (dispatch_count(OTHER) < 4) serve_all();
+
+  // a: fifteen visits pay for each spectrum
+  progress("slow queue backlogged");
+  arrivals = desc_returns[SLOW].size();
+  mark = dispatches.size();
+  for (int j = 0; j < 6; j++) host.post(make_job(SLOW, slow_bins, QUIET), 0);
+  host.ring(SLOW);
+  while (dispatch_count(SLOW, mark) < 6) serve_all();
+  check_slow_gaps(SLOW, OTHER, arrivals, mark, VISITS, "quantum 256");
+  first = first_dispatch(SLOW, mark);
+  while (dispatches.size() < first + FAIRNESS_WINDOW) serve_all();
+  worst = dispatch_shares(first, quantum, pair, "quantum 256");
+
+  // b: the largest quantum on spectra of the other queue's size
+  progress("largest quantum");
+  while (host.queues[SLOW].pending.size() > 0) serve_all();
+  mark = dispatches.size();
+  while (dispatch_count(OTHER, mark) < 3) serve_all();
+  host.apb.write_ok(queue_register(SLOW, RSY_QR_QUANTUM), largest_quantum);
+  host.apb.read_expect(queue_register(SLOW, RSY_QR_QUANTUM), largest_quantum, "QUANTUM");
+  mark = dispatches.size();
+  for (int j = 0; j < 40; j++) host.post(make_job(SLOW, other_bins, QUIET), 0);
+  host.ring(SLOW);
+  while (dispatch_count(SLOW, mark) < 40) serve_all();
+  first = first_dispatch(SLOW, mark);
+  check_wait_bound(first, pair, "largest quantum");
+  begin
+    int unsigned slow_count = dispatch_count(SLOW, first);
+    int unsigned other_count = 0;
+    int last = first;
+    for (int i = first; i < dispatches.size(); i++) if (dispatches[i].queue == SLOW) last = i;
+    for (int i = first; i <= last; i++) if (dispatches[i].queue == OTHER) other_count++;
+    $display("%0s: largest quantum, %0d dispatches of queue %0d and %0d of queue %0d between its first and last",
+             test_name, slow_count, SLOW, other_count, OTHER);
+    require(other_count <= slow_count,
+            $sformatf("queue %0d was passed over: %0d dispatches of queue %0d against its %0d",
+                      SLOW, other_count, OTHER, slow_count));
+  end
+  void'(dispatch_shares(first, equal, pair, "largest quantum"));
+
+  // c: back to the small quantum once the slow queue has been found empty
+  progress("small quantum again");
+  while (host.queues[SLOW].pending.size() > 0) serve_all();
+  mark = dispatches.size();
+  while (dispatch_count(OTHER, mark) < 3) serve_all();
+  host.apb.write_ok(queue_register(SLOW, RSY_QR_QUANTUM), small_quantum);
+  arrivals = desc_returns[SLOW].size();
+  mark = dispatches.size();
+  for (int j = 0; j < 3; j++) host.post(make_job(SLOW, slow_bins, QUIET), 0);
+  host.ring(SLOW);
+  while (dispatch_count(SLOW, mark) < 3 && dispatch_count(OTHER, mark) < 4 * VISITS) serve_all();
+  check_slow_gaps(SLOW, OTHER, arrivals, mark, VISITS, "quantum 256 again");
+
+  backlog_feeding = 0;
+  serve_until_done();
+  queue_closing();
+  $display("FAIRNESS %0s %0.4f", build_name, worst);
+endtask
+
 task automatic run_queue_test(string name, output bit found);
   found = 1;
   case (name)
@@ -2203,6 +2830,10 @@ task automatic run_queue_test(string name, output bit found);
     "quota_raised": test_quota_raised();
     "reset_all_queues": test_reset_all_queues();
     "header_map": test_header_map();
+    "isolation_review": test_isolation_review();
+    "abort_completion_outstanding": test_abort_completion_outstanding();
+    "interval_rewrite": test_interval_rewrite();
+    "deficit_saturation": test_deficit_saturation();
     default: found = 0;
   endcase
 endtask
