@@ -229,6 +229,7 @@ module rsy_cand_filter (
       reg signed [ROOM_W-1:0] quota_delta_less_q;
       wire signed [ROOM_W-1:0] quota_delta;
       wire [CW-1:0] used_now;
+      reg [CW-1:0] used_q;
       wire [CW:0] room_low;
       // the low bits of room_base_less equal those of room_base
       /* verilator lint_off UNUSEDSIGNAL */
@@ -236,37 +237,53 @@ module rsy_cand_filter (
       /* verilator lint_on UNUSEDSIGNAL */
       wire signed [ROOM_W-1:0] room_next;
       wire signed [ROOM_W-1:0] room_base;
-      reg [CW-1:0] small_after[0:(1<<CW)-1];
+      wire room_negative;
+      wire room_large;
+      wire [CW:0] room_short;
+      reg [CW-1:0] short_after[0:(1<<CW)-1];
+      wire [CW-1:0] small_after;
       integer used;
 
       assign quota_now = regs_q_quota_interval[queue*RSY_QUOTA_W+:RSY_QUOTA_W];
-      // The use of this cycle is known late, so only the low bits subtract it. The upper
-      // bits take room_base or room_base - 8, both formed from the flops, on the borrow.
+      // The use of an item is known late, so interval_room_q takes it a cycle later, from
+      // used_q. Only the low bits subtract it, and the upper bits take room_base or
+      // room_base - 8, both formed from the flops, on the borrow.
       assign used_now = (item_queue_s1 == queue) ? accept_count : {CW{1'b0}};
       assign room_base = room_add(interval_room_q[queue], quota_delta_q);
       assign room_base_less = room_add(interval_room_q[queue], quota_delta_less_q);
-      assign room_low = {1'b0, room_base[CW-1:0]} - {1'b0, used_now};
+      assign room_low = {1'b0, room_base[CW-1:0]} - {1'b0, used_q};
       assign room_next = {
         room_low[CW] ? room_base_less[ROOM_W-1:CW] : room_base[ROOM_W-1:CW], room_low[CW-1:0]
       };
       assign quota_delta = $signed({3'b000, quota_now}) - $signed({3'b000, quota_seen_q[queue]});
 
-      // the clipped room for every possible use is ready before the use is known
+      // The clipped room is taken from room_next, so the pending use is seen. The late use
+      // selects only among the clipped values of the low bits, and the sign and the upper
+      // bits, which come from the long carry chain, are applied after that select.
+      assign room_negative = room_low[CW] ? room_base_less[ROOM_W-1] : room_base[ROOM_W-1];
+      assign room_large = room_low[CW] ? (room_base_less[ROOM_W-2:CW+1] != {(ROOM_W - CW - 2) {1'b0}})
+                                       : (room_base[ROOM_W-2:CW+1] != {(ROOM_W - CW - 2) {1'b0}});
+      assign room_short = room_next[CW:0];
+
       always @(*) begin
         for (used = 0; used < (1 << CW); used = used + 1) begin
-          if (room_base < $signed(used[ROOM_W-1:0])) begin
-            small_after[used] = {CW{1'b0}};
-          end else if (room_base >= $signed(used[ROOM_W-1:0] + LV_ROOM)) begin
-            small_after[used] = LEVEL_COUNT;
+          if (room_short < used[CW:0]) begin
+            short_after[used] = {CW{1'b0}};
+          end else if (room_short >= used[CW:0] + LV_ROOM[CW:0]) begin
+            short_after[used] = LEVEL_COUNT;
           end else begin
-            small_after[used] = room_base[CW-1:0] - used[CW-1:0];
+            short_after[used] = room_short[CW-1:0] - used[CW-1:0];
           end
         end
       end
 
+      assign small_after = room_negative ? {CW{1'b0}}
+                         : room_large ? LEVEL_COUNT : short_after[used_now];
+
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           interval_room_q[queue] <= {ROOM_W{1'b0}};
+          used_q <= {CW{1'b0}};
           room_small_q[queue] <= {CW{1'b0}};
           quota_delta_q <= {ROOM_W{1'b0}};
           quota_delta_less_q <= -DELTA_STEP;
@@ -287,15 +304,19 @@ module rsy_cand_filter (
           if (regs_interval_restart || interval_boundary) begin
             room_small_q[queue] <= (quota_now >= LV) ? LEVEL_COUNT : quota_now[CW-1:0];
           end else begin
-            room_small_q[queue] <= small_after[used_now];
+            room_small_q[queue] <= small_after;
           end
           if (regs_interval_restart || interval_boundary) begin
             interval_room_q[queue] <= {3'b000, quota_now};
+            used_q <= {CW{1'b0}};
           end else if (interval_room_q[queue][ROOM_W-1:ROOM_W-2] == 2'b10) begin
-            // a room far below zero is pulled back to the floor from the flop, off the adder path
+            // A room far below zero is pulled back to the floor from the flop, off the adder
+            // path. The flop lies above the room by at most used_q, which can delay the pull a cycle.
             interval_room_q[queue] <= ROOM_FLOOR;
+            used_q <= {CW{1'b0}};
           end else begin
             interval_room_q[queue] <= room_next;
+            used_q <= used_now;
           end
         end
       end

@@ -5,6 +5,7 @@ CAND_DIR := dv/unit/cand
 .PHONY: test-cand
 
 test-cand: tool-check
+	mkdir -p $(BUILD_DIR)/test
 	$(PYTHON) dv/scripts/run_tests.py --tests $(CAND_DIR)/tests.list \
 	  --known $(CAND_DIR)/known_failures.list --out $(BUILD_DIR)/cand/unit \
 	  --jobs $(JOBS) --json $(BUILD_DIR)/test/unit_cand.json --timeout $(TEST_TIMEOUT) --top tb_cand \

@@ -6,7 +6,7 @@ DATAPATH_DIR := dv/unit/datapath
 
 # a random start state is given to the unit under test of each bench
 test-datapath: tool-check
-	@status=0; \
+	@mkdir -p $(BUILD_DIR)/test; status=0; \
 	$(PYTHON) dv/scripts/run_tests.py --tests $(DATAPATH_DIR)/sum.list \
 	  --known $(DATAPATH_DIR)/known_failures.list --out $(BUILD_DIR)/datapath/sum \
 	  --jobs $(JOBS) --json $(BUILD_DIR)/test/unit_sum.json --timeout $(TEST_TIMEOUT) --top rsy_datapath_sum_tb \
