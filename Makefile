@@ -52,7 +52,7 @@ help:
 	@echo "make elab         synthesis read of both builds: no latch, loop, undriven or multiply driven net"
 	@echo "make synth        large build through synthesis at 2222 ps on ASAP7"
 	@echo "make synth-small  small build through synthesis"
-	@echo "make coverage     both test lists in Verilator: line and branch coverage ($(COVERAGE_TARGET)% target)"
+	@echo "make coverage     every test list in Verilator: line and branch coverage ($(COVERAGE_TARGET)% target)"
 	@echo "                  and every cover point of $(COVERAGE_PLAN) hit in each build it lists"
 	@echo "make formal       every dv/formal/*/*.sby"
 	@echo "make mutants      every row of dv/mutants/mutants.tsv (MUTANT_IDS=m03 for one)"

@@ -83,6 +83,8 @@ def read_plan(path):
         following = text[number + 1].strip() if number + 1 < len(text) else ""
         if following and re.fullmatch(re.escape(underline) + "+", following) and line.strip():
             break
+        if rows and line.strip() and not line.startswith(" "):
+            break
         row = re.match(r"\s*\* - (.*)", line)
         cell = re.match(r"\s+- (.*)", line)
         if row:

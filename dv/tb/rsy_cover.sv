@@ -36,8 +36,8 @@ module rsy_cover (
     input logic [rsy_tb_pkg::RSY_QW-1:0] sched_disp_queue,
     input logic [1:0] sched_slot_valid,
     input logic [2*rsy_tb_pkg::RSY_NBINS_W-1:0] sched_slot_nbins,
-    input logic [2*4-1:0] sched_slot_window,
-    input logic [2*24-1:0] sched_slot_quota,
+    input logic [2*rsy_tb_pkg::RSY_WIN_W-1:0] sched_slot_window,
+    input logic [2*rsy_tb_pkg::RSY_QUOTA_W-1:0] sched_slot_quota,
     input logic [1:0] sched_slot_abort,
     input logic [1:0] sched_slot_kill,
     input logic pref_tag_valid,
@@ -57,7 +57,7 @@ module rsy_cover (
     input logic [rsy_tb_pkg::RSY_LEVELS*rsy_tb_pkg::RSY_SUM_W-1:0] peak_sum,
     input logic [1:0] cand_credit_return,
     input logic lkp_charge_valid,
-    input logic [23:0] lkp_charge_cycles,
+    input logic [rsy_tb_pkg::RSY_CHARGE_W-1:0] lkp_charge_cycles,
     input logic lkp_count_stall_lane,
     input logic lkp_count_stall_credit
 );
@@ -71,37 +71,36 @@ module rsy_cover (
   localparam int BW = RSY_BIN_W;
   localparam int SW = RSY_SUM_W;
   localparam int DW = RSY_AXI_DW;
-  localparam int CREDITS = 64;
-  localparam int TAGS = 64;
+  localparam int WW = RSY_WIN_W;
+  localparam int QTW = RSY_QUOTA_W;
+  localparam int CREDITS = RSY_CFIFO_DEPTH;
+  localparam int TAGS = RSY_TAGS;
 
   // a cand unit holding this many items counts as a nearly full candidate FIFO
   localparam int NEAR_FULL = CREDITS - 8;
 
-  // the next job's first bin must leave the peak units within this many cycles of the last bin
-  localparam int B2B_GAP = 8;
-
   // job slots
-  logic [NW-1:0] slot_nbins[2];
-  logic [3:0] slot_window[2];
-  logic [23:0] slot_quota[2];
+  logic [ NW-1:0] slot_nbins [2];
+  logic [ WW-1:0] slot_window[2];
+  logic [QTW-1:0] slot_quota [2];
 
   always_comb begin
     for (int slot = 0; slot < 2; slot++) begin
       slot_nbins[slot]  = sched_slot_nbins[slot*NW+:NW];
-      slot_window[slot] = sched_slot_window[slot*4+:4];
-      slot_quota[slot]  = sched_slot_quota[slot*24+:24];
+      slot_window[slot] = sched_slot_window[slot*WW+:WW];
+      slot_quota[slot]  = sched_slot_quota[slot*QTW+:QTW];
     end
   end
 
   wire [NW-1:0] disp_nbins = slot_nbins[sched_disp_slot];
-  wire [3:0] disp_window = slot_window[sched_disp_slot];
+  wire [WW-1:0] disp_window = slot_window[sched_disp_slot];
 
   // items leaving the peak units
   wire peak_item = peak_valid[0] && !peak_nodata[0];
   wire item_slot = peak_slot[0];
   wire [BW-1:0] item_bin = peak_bin[BW-1:0];
   wire [NW-1:0] item_nbins = slot_nbins[item_slot];
-  wire [3:0] item_window = slot_window[item_slot];
+  wire [WW-1:0] item_window = slot_window[item_slot];
   wire [7:0] item_levels = 8'(peak_hit);
   wire [3:0] item_hits = 4'($countones(peak_hit));
 
@@ -147,29 +146,22 @@ module rsy_cover (
     end
   end
 
-  // window change between adjacent jobs
+  // window change between a job and the next one, already dispatched when the last bin leaves
   logic end_armed_q;
   logic end_slot_q;
-  logic [3:0] end_window_q;
-  int unsigned end_gap_q;
+  logic [WW-1:0] end_window_q;
   wire window_change_b2b = peak_item && end_armed_q && item_slot != end_slot_q &&
-      end_gap_q <= B2B_GAP && item_window != end_window_q;
+      item_window != end_window_q;
 
   always_ff @(posedge clk or negedge rst_sync_n) begin
     if (!rst_sync_n) begin
-      end_armed_q <= 0;
-      end_slot_q <= 0;
+      end_armed_q  <= 0;
+      end_slot_q   <= 0;
       end_window_q <= '0;
-      end_gap_q <= 0;
-    end else if (peak_item && peak_last[0]) begin
-      end_armed_q <= 1;
-      end_slot_q <= item_slot;
+    end else if (peak_item) begin
+      end_armed_q  <= peak_last[0] && sched_slot_valid[!item_slot];
+      end_slot_q   <= item_slot;
       end_window_q <= item_window;
-      end_gap_q <= 1;
-    end else if (peak_valid[0]) begin
-      end_armed_q <= 0;
-    end else if (end_armed_q) begin
-      end_gap_q <= end_gap_q + 1;
     end
   end
 
@@ -414,19 +406,21 @@ module rsy_cover (
   // apb accesses
   wire apb_done = apb_psel && apb_penable && apb_pready;
   wire [15:0] apb_offset = {apb_paddr[15:2], 2'b00};
-  wire [15:0] apb_queue_offset = apb_offset - 16'h0100;
+  wire [15:0] apb_queue_offset = apb_offset - RSY_REG_QBASE;
   wire [8:0] apb_queue = apb_queue_offset[15:7];
   wire [6:0] apb_register = apb_offset[6:0];
-  wire apb_global = apb_offset <= 16'h0034;
-  wire apb_queue_mapped = apb_offset >= 16'h0100 && apb_queue < QN && apb_register <= 7'h60;
+  wire apb_global = apb_offset <= RSY_REG_READ_BEATS_HI;
+  wire apb_queue_mapped = apb_offset >= RSY_REG_QBASE && apb_queue < QN &&
+      apb_register <= RSY_QR_WRITE_ERRORS;
   wire apb_unmapped = !apb_global && !apb_queue_mapped;
-  wire ring_base_register = apb_register inside {7'h08, 7'h0c, 7'h20, 7'h24};
-  wire ring_size_in_range = (apb_register == 7'h10 && apb_pwdata inside {[1 : 15]}) ||
-      (apb_register == 7'h28 && apb_pwdata inside {[2 : 24]});
+  wire ring_base_register = apb_register inside {RSY_QR_DESC_BASE_LO, RSY_QR_DESC_BASE_HI,
+      RSY_QR_CAND_BASE_LO, RSY_QR_CAND_BASE_HI};
+  wire ring_size_in_range = (apb_register == RSY_QR_DESC_SIZE && apb_pwdata inside {[1 : 15]}) ||
+      (apb_register == RSY_QR_CAND_SIZE && apb_pwdata inside {[2 : 24]});
   wire ring_write_refused = apb_done && apb_pwrite && apb_pslverr && apb_queue_mapped &&
       (ring_base_register || ring_size_in_range);
   wire abort_write = apb_done && apb_pwrite && !apb_pslverr && apb_queue_mapped &&
-      apb_register == 7'h00 && apb_pwdata[2];
+      apb_register == RSY_QR_CTRL && apb_pwdata[RSY_QC_ABORT];
   wire abort_desc_read = abort_write && desc_read_q[apb_queue[RSY_QW-1:0]];
 
   // traffic seen at the last edge before reset
