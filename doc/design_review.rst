@@ -156,8 +156,11 @@ These cases were found later by reading the plan and the requirements.
        the debt charged for its flood. The other queue loses 14% of its share.
      - medium
      - An empty queue's deficit is cleared only when it is positive.
-     - ``isolation_sparse``
-     - pending
+     - ``isolation_review`` (the case as found), ``isolation_sparse`` (equal
+       quanta)
+     - ``isolation_review`` passes. ``isolation_sparse`` fails and is a known
+       issue, because a flooding queue below its quantum share is entitled to
+       the engine time it takes.
    * - S3
      - The quota is raised above the candidate ring size after the head
        descriptor passed validation. The queue can never reserve it, no

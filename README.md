@@ -60,18 +60,80 @@ in `tools/README.rst`.
 
 ## Using it
 
+The RTL is in `rtl/`, with one file list per build (`rtl/rsy_large.f`,
+`rtl/rsy_small.f`) and behavioural models of the RAM macros for simulation in
+`rtl/macros.f`. The register header for software is `sw/rsy_regs.h`. The
+testbench, models, checkers, proofs and mutant table are in `dv/`, the
+synthesis constraints in `syn/` and the documents in `doc/`:
+`doc/interface.rst` (specification), `doc/design.rst`, `doc/verification.rst`
+and `doc/design_review.rst`.
+
 | Command | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on both builds |
-| `make test` | The self-checking top-level suite on both builds |
+| `make lint` | Verilator `-Wall` and slang on both builds, and the register header through the C compiler |
+| `make test` | Unit benches and the top-level suite on both builds in the simulator |
 | `make elab` | Synthesis elaboration of both builds: no latch, loop, undriven or multiply driven net |
+| `make formal` | The ring and scheduler proofs |
+| `make mutants` | Every deliberate test bug of `dv/mutants/mutants.tsv` against its test or proof |
+| `make coverage` | The top-level suite in Verilator: line, branch and cover-point coverage |
+| `make synth`, `make synth-small` | Full-size synthesis at 2222 ps on ASAP7 |
 
-The test command that CI runs is `make lint test elab`.
+The test command, which `.ci/run` runs, is
+`make -k lint test elab formal mutants coverage`.
 
 ## Measured results
 
-Results are filled in from the make target named beside each figure.
+| Figure | Target | Large | Small | Measured by |
+| --- | --- | --- | --- | --- |
+| Throughput, one 2^20-bin job (bins per cycle) | at least 0.95 | 0.9993 | 0.9990 | `make test` (`throughput`) |
+| Throughput, back-to-back 2^20-bin jobs | at least 0.95 | 0.9997 | 0.9994 | `make test` (`throughput_b2b`) |
+| Fairness, worst share deviation, unequal weights | within 0.02 | 0.0000 | 0.0000 | `make test` (`fairness_weights`) |
+| Fairness, worst share deviation, mixed sizes | within 0.02 | 0.0174 | 0.0130 | `make test` (`fairness_mixed`) |
+| Isolation, backlogged queues, worst cut | below 5% | 1.59% | 3.17% | `make test` (`isolation`) |
+| Isolation, the review's sparse flooding case | below 5% | 0.96% | 2.72% | `make test` (`isolation_review`) |
+| Isolation, sparse flooding queue at equal quanta | below 5% | 7.61% | 13.52% | `make test` (`isolation_sparse`), missed |
+| Sums against the bit-exact model | exact | exact | exact | `make test` (every test) |
+| Sums against the float64 model | within N/2 LSB | met | met | `make test` (`all_sums`) |
+| Worst setup slack at 2222 ps, slow corner | 0 or more | -0.2 ps | +6.0 ps | `make synth`, `make synth-small` |
+| Synthesized area | | 87,346 um2 | 45,094 um2 | `make synth`, `make synth-small` |
+| Cells (registers) | | 231,457 (58,074) | 122,735 (31,248) | `make synth`, `make synth-small` |
+| Line and branch coverage | 90% | COVERAGE_LINE | COVERAGE_LINE | `make coverage` |
+| Mutants | all killed, at most two waived | 26 killed, 2 proved equivalent, 2 waived | | `make mutants` |
+
+The ring and scheduler proofs pass in `make formal`, and
+`dv/formal/*/README.rst` gives what each proves and to what depth.
 
 ## Known issues
 
-The list is kept in the same order as the specification.
+- The large build misses 2222 ps in synthesis by 0.2 ps (`make synth`) after
+  three rounds of RTL fixes. The worst path is the deficit subtract and
+  saturate in the scheduler (`rsy_sched_drr`). The small build meets the clock.
+- A flooding queue that posts each job only after its previous completion and
+  has the same quantum as the backlogged queue cuts that queue's bins per cycle
+  by 7.61% (large) and 13.52% (small) against the 5% target
+  (`isolation_sparse`, listed in `dv/tests/known_failures.list`). The flooding
+  queue stays below its quantum share even with its charges, so deficit
+  round-robin gives it the extra engine time. With the review's weights
+  (`isolation_review`) and with backlogged queues (`isolation`) the target is
+  met.
+- The small build's margin in the review's isolation case is thin: measured
+  over 96 spectra instead of 256 it gives 4.89% at seed 3
+  (`isolation_review small 3`).
+- Layout (`make pnr`), the equivalence check of the routed netlist and the
+  gate-level test from unknown state are not built yet, so neither build has
+  been placed and routed.
+- The scheduler's wait-bound and progress proof is bounded to 30 cycles in a
+  narrowed environment (no aborts, ring resets or errors, quanta and bin counts
+  below 2^10). The safety properties are proved unbounded.
+- Two mutants are waived because the specification leaves the behaviour they
+  change open: m09 (which lane wins a bank conflict) and m25 (the search
+  direction of the descriptor fetch arbiter). The mutant runner follows each
+  drawn line through later edits with the git history, so it needs a full
+  clone.
+- The completion record's charge field is checked exactly only for jobs with no
+  candidates. The counters' LO/HI coherence is checked only while the HI halves
+  are zero. The exact same-cycle collision of an abort and its queue's dispatch
+  was reached in 1 of 42 timed trials, so that case rests on the checker's
+  assertion more than on the tests.
+- Synthesis elaboration removes logic that no output reads before it looks for
+  latches, so a latch in unread logic would not be reported by `make elab`.
