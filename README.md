@@ -97,7 +97,7 @@ The test command, which `.ci/run` runs, is
 | Worst setup slack at 2222 ps, slow corner | 0 or more | -0.2 ps | +6.0 ps | `make synth`, `make synth-small` |
 | Synthesized area | | 87,346 um2 | 45,094 um2 | `make synth`, `make synth-small` |
 | Cells (registers) | | 231,457 (58,074) | 122,735 (31,248) | `make synth`, `make synth-small` |
-| Line and branch coverage | 90% | COVERAGE_LINE | COVERAGE_LINE | `make coverage` |
+| Line and branch coverage, both builds together | 90% | lines 99.9%, branches 99.5% | | `make coverage` |
 | Mutants | all killed, at most two waived | 26 killed, 2 proved equivalent, 2 waived | | `make mutants` |
 
 The ring and scheduler proofs pass in `make formal`, and
