@@ -48,7 +48,8 @@ Features and tests
    * - Back-to-back jobs with a change of W, issue stalls at job boundaries
        (Internal interfaces, Credit loop)
      - ``back_to_back_w``
-     - Reference model, stalls at two boundaries or more
+     - Reference model, stalls at two boundaries or more, both job slots
+       busy, a credit stall with the next job dispatched
    * - Every level of one bin a candidate in the same cycle
      - ``all_levels``, ``all_sums``
      - Reference model, cycle watchdog
@@ -94,8 +95,9 @@ Features and tests
      - Records are a prefix of the expected ones, ABORT_DONE, no later write
    * - Read errors on spectrum and descriptor beats, error B on candidate and
        completion writes (Errors)
-     - ``read_error_cutoff``, ``slverr_one_stream``, ``desc_decerr``,
-       ``write_error``, ``completion_write_error``
+     - ``read_error_cutoff`` (SLVERR, and DECERR with ``+DECERR``),
+       ``slverr_one_stream``, ``desc_decerr`` (DECERR, and SLVERR with
+       ``+SLVERR``), ``write_error``, ``completion_write_error``
      - Status codes, counters, halt bits, other queues unaffected
    * - Invalid descriptors complete in queue order (Queues and scheduling)
      - ``invalid_behind_long``
@@ -200,7 +202,7 @@ in every build named in the Builds column.
        previous job, the job was dispatched before that last bin left, and
        the two jobs have different W
      - large small
-     - ``random_spectra``
+     - ``random_spectra``, ``back_to_back_w``
    * - ``c_stall_lane_boundary``
      - Issue waits for a lane after a job's last item was issued, with the
        next job in the other slot
@@ -256,7 +258,8 @@ in every build named in the Builds column.
      - An R beat with SLVERR or DECERR, crossed with its stream (spectrum or
        descriptor)
      - large small
-     - ``slverr_one_stream``, ``read_error_cutoff``, ``desc_decerr``
+     - ``slverr_one_stream``, ``read_error_cutoff`` with and without
+       ``+DECERR``, ``desc_decerr`` with and without ``+SLVERR``
    * - ``c_b_error_cand``
      - An error B response to a candidate record burst
      - large small
@@ -380,7 +383,15 @@ coverage data, so the figures come from the other 81.
      - 63 of 63
      - 60 of 63
 
-The target therefore fails on the three cover points below.
+These figures were measured before the DECERR variant of
+``read_error_cutoff`` and the SLVERR variant of ``desc_decerr`` were added and
+before ``back_to_back_w`` was changed to dispatch each job while the previous
+one is still in the datapath. The three cover points missing then were
+``c_stall_credit_boundary``, ``cg_read_error.x_resp_stream.decerr_x_spectrum``
+and ``cg_read_error.x_resp_stream.slverr_x_descriptor``. The changed tests hit
+all three in both builds when run on their own with the coverage build, but
+``make coverage`` has not been repeated over the full lists since, so the table
+above still shows the older count.
 
 Open items
 ==========
@@ -391,22 +402,12 @@ Open items
 
    * - Item
      - Status
-   * - ``c_stall_credit_boundary``
-     - No test stalls issue for credit at a job boundary. ``back_to_back_w``
-       floods before two of its boundaries, but it also stalls the reads at
-       every boundary, so issue waits for a lane there instead.
-   * - ``cg_read_error.x_resp_stream.decerr_x_spectrum``
-     - No test answers a spectrum burst with DECERR. The spectrum read error
-       tests use SLVERR.
-   * - ``cg_read_error.x_resp_stream.slverr_x_descriptor``
-     - No test answers a descriptor read with SLVERR. ``desc_decerr`` uses
-       DECERR.
-   * - Back-to-back jobs in ``back_to_back_w``
-     - The two job slots are never busy together in this test. Its quota of
-       40000 records cannot be reserved twice in its candidate ring of 2^16
-       records, so each job is dispatched only after the previous one has
-       completed. A change of W between a job and one already dispatched
-       behind it is hit by ``random_spectra`` and other tests, but never
-       together with issue stalls at the boundary.
+   * - ``make coverage`` results
+     - Not repeated after the changes above. The line, branch and cover point
+       figures are those of the earlier run.
+   * - ``c_stall_credit_boundary`` margin
+     - ``back_to_back_w`` hits it in only a few cycles of each run, so the
+       margin is small. The test fails when it is not hit, so a change in
+       write timing that removes it shows up as a test failure.
    * - A queue found empty with a negative deficit
      - No cover point, because no net shows the deficit (see Cover points).

@@ -1399,7 +1399,7 @@ function automatic void limit_to_fail(rsy_job job);
   end
 endfunction
 
-// 11. a read error in the middle of a rising run of sums
+// 11. a read error (SLVERR, or DECERR with +DECERR) in the middle of a rising run of sums
 task automatic test_read_error_cutoff();
   rsy_job ramp;
   rsy_job other;
@@ -1412,7 +1412,8 @@ task automatic test_read_error_cutoff();
   foreach (ramp.candidates[i])
     require(ramp.candidates[i].bin == ramp.nbins - 1,
             $sformatf("ramp has a candidate at bin %0d", ramp.candidates[i].bin));
-  spectrum_error(ramp, ramp.nbins / 2 + 3 * BINS_PER_BEAT, RSY_RESP_SLVERR);
+  spectrum_error(ramp, ramp.nbins / 2 + 3 * BINS_PER_BEAT,
+                 $test$plusargs("DECERR") ? RSY_RESP_DECERR : RSY_RESP_SLVERR);
   expect_outcome(ramp, RSY_ST_READ_ERROR);
   expect_read_errors[0] = 1;
   other = make_job(1, 96 * BINS_PER_BEAT, ORDINARY, 1);
@@ -1476,16 +1477,16 @@ task automatic test_slverr_one_stream();
   queue_closing();
 endtask
 
-// 13. DECERR on a descriptor read halts only its queue
+// 13. DECERR (or SLVERR with +SLVERR) on a descriptor read halts only its queue
 task automatic test_desc_decerr();
   bit [31:0] value;
   int unsigned reads_at_halt;
+  bit [1:0] response = $test$plusargs("SLVERR") ? RSY_RESP_SLVERR : RSY_RESP_DECERR;
   begin_queue_test(800000);
   host.setup_queue(0, 3, 14, 4096, 4096);
   host.setup_queue(1, 6, 14, 4096, 4096);
   host.post(make_job(0, 32 * BINS_PER_BEAT, ORDINARY));
-  host.memory.add_read_error(host.queues[0].desc_base + RSY_DESC_BYTES, RSY_DESC_BYTES,
-                             RSY_RESP_DECERR);
+  host.memory.add_read_error(host.queues[0].desc_base + RSY_DESC_BYTES, RSY_DESC_BYTES, response);
   host.post(make_job(0, 32 * BINS_PER_BEAT, ORDINARY));
   host.post(make_job(0, 32 * BINS_PER_BEAT, ORDINARY));
   for (int j = 0; j < 4; j++) host.post(make_job(1, 48 * BINS_PER_BEAT, ORDINARY));

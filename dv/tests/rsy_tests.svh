@@ -365,7 +365,14 @@ task automatic test_back_to_back_w();
   int unsigned thresh[];
   int unsigned boundary = 0;
   int unsigned stalled_boundaries = 0;
-  start_queue(0, 16, 40000);
+  int unsigned both_busy_cycles = 0;
+  int unsigned overlapped_boundaries = 0;
+  int unsigned credit_boundary_cycles = 0;
+  int unsigned lane_boundary_cycles = 0;
+
+  // two quotas fit in the ring with room for a flooding job's records, so the next job is
+  // dispatched while the previous one is still in the datapath
+  start_queue(0, 16, 16000);
   foreach (windows[j]) begin
     int unsigned nbins = BINS_PER_BEAT * host.random.range(16, 40);
     int unsigned power[];
@@ -381,13 +388,25 @@ task automatic test_back_to_back_w();
     job = host.new_job(0, host.new_spectrum(power), windows[j], thresh);
     host.post(job, 0);
   end
+
   fork
     begin : stalls
       int unsigned items_after = 0;
       int unsigned idle = 0;
       bit watching = 0;
+      bit at_boundary = 0;
+      bit flooding;
       forever begin
         @(posedge clk);
+        if (u_dut.sched_slot_valid === 2'b11) both_busy_cycles++;
+
+        // issue stalls while the next job already holds the other slot
+        if (at_boundary) begin
+          if (u_dut.lkp_count_stall_credit === 1'b1) credit_boundary_cycles++;
+          if (u_dut.lkp_count_stall_lane === 1'b1) lane_boundary_cycles++;
+        end
+        if (u_dut.lkp_term_valid === 1'b1) at_boundary = 0;
+
         // idle issue cycles from a job's last item to the eighth item of the next
         if (watching) begin
           if (u_dut.lkp_term_valid !== 1'b1) idle++;
@@ -396,14 +415,26 @@ task automatic test_back_to_back_w();
             if (idle > 0) stalled_boundaries++;
           end
         end
+
+        // a flooding job keeps its reads running and slows the writes instead, so that issue
+        // waits for credit rather than for a lane when the next job starts
         if (u_dut.lkp_term_valid === 1'b1 && u_dut.lkp_term_last === 1'b1) begin
-          u_hbm.stall_reads(100 + 150 * (boundary % 4));
+          if (u_dut.sched_slot_valid[!u_dut.lkp_term_slot] === 1'b1) begin
+            overlapped_boundaries++;
+            at_boundary = 1;
+          end
+          if (boundary < 8 && !flood[boundary]) u_hbm.stall_reads(100 + 150 * (boundary % 4));
           boundary++;
           watching = 1;
           items_after = 0;
           idle = 0;
         end
-        if (u_dut.sched_disp_valid === 1'b1 && boundary % 2 == 1) u_hbm.stall_reads(200);
+        flooding = boundary < 8 && flood[boundary];
+        if (u_dut.sched_disp_valid === 1'b1 && boundary % 2 == 1 && !flooding)
+          u_hbm.stall_reads(200);
+        if (flooding || (watching && boundary > 0 && flood[boundary-1]))
+          u_hbm.w_ready_percent = 10;
+        else u_hbm.w_ready_percent = 80;
       end
     end
     begin
@@ -412,10 +443,17 @@ task automatic test_back_to_back_w();
     end
   join_any
   disable stalls;
-  $display("%0s: issue stalled at %0d of %0d job boundaries", test_name, stalled_boundaries,
-           boundary - 1);
+  u_hbm.w_ready_percent = 80;
+
+  $display("%0s: issue stalled at %0d of %0d job boundaries, %0d with the next job dispatched",
+           test_name, stalled_boundaries, boundary - 1, overlapped_boundaries);
+  $display("%0s: %0d cycles with both slots busy, %0d credit and %0d lane stalls at a boundary",
+           test_name, both_busy_cycles, credit_boundary_cycles, lane_boundary_cycles);
   require(boundary >= 8, $sformatf("saw %0d job ends at issue", boundary));
   require(stalled_boundaries >= 2, "the stimulus stalled issue at fewer than two boundaries");
+  require(both_busy_cycles > 0, "the two job slots were never busy together");
+  require(overlapped_boundaries >= 2, "fewer than two jobs ended with the next one dispatched");
+  require(credit_boundary_cycles > 0, "issue never waited for credit at a job boundary");
   closing_checks();
 endtask
 
