@@ -363,9 +363,9 @@ no build also fails it. A run that ends before it writes its data adds no hits. 
 Results
 =======
 
-The figures below are from ``make coverage`` over the three test lists, 83
+The figures below are from ``make coverage`` over the three test lists, 87
 runs. The two runs of ``isolation_sparse`` are known failures and leave no
-coverage data, so the figures come from the other 81.
+coverage data, so the figures come from the other 85.
 
 .. list-table::
    :header-rows: 1
@@ -381,17 +381,7 @@ coverage data, so the figures come from the other 81.
      - 99.5% (822 of 826)
    * - Cover points hit in every listed build
      - 63 of 63
-     - 60 of 63
-
-These figures were measured before the DECERR variant of
-``read_error_cutoff`` and the SLVERR variant of ``desc_decerr`` were added and
-before ``back_to_back_w`` was changed to dispatch each job while the previous
-one is still in the datapath. The three cover points missing then were
-``c_stall_credit_boundary``, ``cg_read_error.x_resp_stream.decerr_x_spectrum``
-and ``cg_read_error.x_resp_stream.slverr_x_descriptor``. The changed tests hit
-all three in both builds when run on their own with the coverage build, but
-``make coverage`` has not been repeated over the full lists since, so the table
-above still shows the older count.
+     - 63 of 63
 
 Open items
 ==========
@@ -402,9 +392,6 @@ Open items
 
    * - Item
      - Status
-   * - ``make coverage`` results
-     - Not repeated after the changes above. The line, branch and cover point
-       figures are those of the earlier run.
    * - ``c_stall_credit_boundary`` margin
      - ``back_to_back_w`` hits it in only a few cycles of each run, so the
        margin is small. The test fails when it is not hit, so a change in

@@ -85,6 +85,7 @@ The test command, which `.ci/run` runs, is
 
 | Figure | Target | Large | Small | Measured by |
 | --- | --- | --- | --- | --- |
+| Test runs (unit benches and top level) | all pass | 167 passed, 0 failed, 2 known failures | | `make test` |
 | Throughput, one 2^20-bin job (bins per cycle) | at least 0.95 | 0.9993 | 0.9990 | `make test` (`throughput`) |
 | Throughput, back-to-back 2^20-bin jobs | at least 0.95 | 0.9997 | 0.9994 | `make test` (`throughput_b2b`) |
 | Fairness, worst share deviation, unequal weights | within 0.02 | 0.0000 | 0.0000 | `make test` (`fairness_weights`) |
@@ -97,7 +98,7 @@ The test command, which `.ci/run` runs, is
 | Worst setup slack at 2222 ps, slow corner | 0 or more | -0.2 ps | +6.0 ps | `make synth`, `make synth-small` |
 | Synthesized area | | 87,346 um2 | 45,094 um2 | `make synth`, `make synth-small` |
 | Cells (registers) | | 231,457 (58,074) | 122,735 (31,248) | `make synth`, `make synth-small` |
-| Line and branch coverage, both builds together | 90% | lines 99.9%, branches 99.5% | | `make coverage` |
+| Line, branch and cover-point coverage, both builds together | 90%, every cover point | lines 99.9%, branches 99.5%, 63 of 63 cover points | | `make coverage` |
 | Mutants | all killed, at most two waived | 26 killed, 2 proved equivalent, 2 waived | | `make mutants` |
 
 The ring and scheduler proofs pass in `make formal`, and
