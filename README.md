@@ -136,5 +136,8 @@ The ring and scheduler proofs pass in `make formal`, and
   are zero. The exact same-cycle collision of an abort and its queue's dispatch
   was reached in 1 of 42 timed trials, so that case rests on the checker's
   assertion more than on the tests.
+- `back_to_back_w` reaches a credit stall at a job boundary in only a few
+  cycles of each run (8 in the small build), so its margin for that check is
+  small. The test fails visibly if the stall disappears.
 - Synthesis elaboration removes logic that no output reads before it looks for
   latches, so a latch in unread logic would not be reported by `make elab`.
