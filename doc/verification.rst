@@ -93,6 +93,14 @@ Features and tests
        controls)
      - ``abort_phases``, ``abort_completion_outstanding``, ``abort_resume``
      - Records are a prefix of the expected ones, ABORT_DONE, no later write
+   * - Abort in each of the 30 cycles before and after its queue's dispatch and
+       in the dispatch cycle itself, where the abort wins (Queue controls)
+     - ``abort_at_dispatch``
+     - Each trial replays a calibration run from reset up to the abort, so the
+       dispatch cycle is known. No dispatch from the abort's cycle on,
+       completion status, ABORT_DONE and its interrupt, and the next
+       descriptor read. The test fails unless one abort reached the
+       scheduler (``cand_q_abort``) in the calibrated dispatch cycle
    * - Read errors on spectrum and descriptor beats, error B on candidate and
        completion writes (Errors)
      - ``read_error_cutoff`` (SLVERR, and DECERR with ``+DECERR``),

@@ -2835,6 +2835,8 @@ task automatic run_queue_test(string name, output bit found);
     "abort_completion_outstanding": test_abort_completion_outstanding();
     "interval_rewrite": test_interval_rewrite();
     "deficit_saturation": test_deficit_saturation();
-    default: found = 0;
+    default: run_corner_test(name, found);
   endcase
 endtask
+
+`include "rsy_corner_tests.svh"

@@ -1,0 +1,219 @@
+// abort at dispatch, counter carry, charge and interval quota tests, included by
+// rsy_queue_tests.svh
+
+// abort swept across the dispatch cycle
+
+localparam int unsigned SWEEP_REACH = 30;
+
+typedef struct {
+  longint unsigned desc_read;
+  longint unsigned desc_return;
+  longint unsigned dispatch;
+} sweep_times_t;
+
+bit watch_abort = 0;
+int unsigned watched_queue = 0;
+longint unsigned abort_pulse = 0;
+
+// the cycle in which the register bank hands the abort to the scheduler, as the scheduler
+// checker sees it
+always @(posedge clk) begin
+  if (watch_abort && !in_reset && abort_pulse == 0
+      && u_dut.cand_q_abort[watched_queue] === 1'b1)
+    abort_pulse = cycles;
+end
+
+longint unsigned trial_origin;
+longint unsigned trial_memory_state;
+longint unsigned trial_next_address;
+longint unsigned dispatch_hold_cycles[$];
+
+// every trial starts from reset with the memory model's random state and the host's
+// addresses of the first trial, so the run up to the abort replays the calibration
+task automatic start_trial();
+  // away from the clock edge, so the memory model does not see reset and ready in one step
+  @(negedge clk);
+  u_hbm.random.state = trial_memory_state;
+  reset_block(10);
+  host.forget_queues();
+  host.next_address = trial_next_address;
+  u_hbm.clear_log();
+  u_hbm.spectrum_bursts = 0;
+  u_hbm.r_beats = 0;
+  clear_monitors();
+  clear_expectations();
+  abort_pulse = 0;
+  trial_origin = cycles;
+endtask
+
+function automatic longint trial_time(longint unsigned when);
+  return longint'(when) - longint'(trial_origin);
+endfunction
+
+task automatic post_trial_jobs(int unsigned queue, output rsy_job first, output rsy_job second);
+  host.setup_queue(queue, 4, 12, 4096, 1024);
+  first = make_job(queue, 16 * BINS_PER_BEAT, ORDINARY);
+  second = make_job(queue, 16 * BINS_PER_BEAT, ORDINARY);
+  host.post(first);
+  host.post(second);
+  host.enable(queue);
+endtask
+
+task automatic close_trial(string what);
+  queue_final_checks();
+  check_spectrum_reads();
+  check_read_counters();
+  if (error_count > 0) $display("%0s: first errors in %0s", test_name, what);
+endtask
+
+// returns the abort's offset from the calibrated dispatch, in cycles
+task automatic abort_trial(int unsigned queue, sweep_times_t calibration, longint write_at,
+                           output longint offset);
+  rsy_job first;
+  rsy_job second;
+  longint unsigned abort_cycle;
+  bit [31:0] value;
+  int unsigned before_abort;
+  int unsigned reads_before;
+  longint unsigned expected_slot;
+  string what;
+
+  start_trial();
+  watched_queue = queue;
+  watch_abort = 1;
+  post_trial_jobs(queue, first, second);
+  while (trial_time(cycles) < write_at) @(posedge clk);
+  abort_queue(queue, abort_cycle);
+  while (abort_pulse == 0 && cycles < abort_cycle + 64) @(posedge clk);
+  watch_abort = 0;
+  if (abort_pulse == 0) begin
+    fail($sformatf("%0s: no abort reached the scheduler after the QCTRL write", test_name));
+    offset = -1000;
+    return;
+  end
+  offset = trial_time(abort_pulse) - longint'(calibration.dispatch);
+  what = $sformatf("abort at dispatch %0s %0d", offset < 0 ? "-" : "+", offset < 0 ? -offset : offset);
+
+  // the run up to the abort is the calibration's
+  require(desc_read_cycles[queue].size() > 0
+          && trial_time(desc_read_cycles[queue][0]) == longint'(calibration.desc_read),
+          $sformatf("%0s: descriptor read not at the calibrated cycle %0d", what,
+                    calibration.desc_read));
+  if (longint'(calibration.desc_return) < trial_time(abort_pulse))
+    require(desc_returns[queue].size() > 0
+            && trial_time(desc_returns[queue][0]) == longint'(calibration.desc_return),
+            $sformatf("%0s: descriptor return not at the calibrated cycle %0d", what,
+                      calibration.desc_return));
+
+  wait_status(queue, RSY_QS_ABORT_DONE, 1, 20000, what);
+
+  // the abort wins over a dispatch in its own cycle and stops later ones
+  before_abort = 0;
+  foreach (dispatches[i]) begin
+    if (dispatches[i].queue != queue) continue;
+    if (dispatches[i].cycle >= abort_pulse)
+      fail($sformatf("%0s: queue %0d dispatched at trial cycle %0d, its abort reached the scheduler at %0d",
+                     what, queue, trial_time(dispatches[i].cycle), trial_time(abort_pulse)));
+    else if (trial_time(dispatches[i].cycle) != longint'(calibration.dispatch))
+      fail($sformatf("%0s: dispatch at trial cycle %0d, calibrated at %0d", what,
+                     trial_time(dispatches[i].cycle), calibration.dispatch));
+    else before_abort++;
+  end
+  require(before_abort == (offset > 0),
+          $sformatf("%0s: %0d dispatches before the abort", what, before_abort));
+  void'(mark_aborted(queue, 0, abort_pulse));
+
+  // abort done, its interrupt, and the job in the slot accounted for
+  read_status(queue, value);
+  require(!value[RSY_QS_BUSY], $sformatf("%0s: QSTATUS 0x%0h at abort done", what, value));
+  host.apb.read_ok(queue_register(queue, RSY_QR_IRQ_STATUS), value);
+  require(value[RSY_QI_ABORT_DONE], $sformatf("%0s: IRQ_STATUS 0x%0h at abort done", what, value));
+  host.apb.write_ok(queue_register(queue, RSY_QR_IRQ_STATUS), value);
+  host.apb.read_expect(queue_register(queue, RSY_QR_DESC_HEAD), before_abort,
+                       {what, ": DESC_HEAD at abort done"});
+  require(completion_writes[queue].size() == before_abort,
+          $sformatf("%0s: %0d completion writes at abort done", what,
+                    completion_writes[queue].size()));
+
+  // re-enable clears abort done, and fetch resumes at the oldest undispatched descriptor
+  reads_before = desc_reads[queue].size();
+  reenable(queue);
+  read_status(queue, value);
+  require(!value[RSY_QS_ABORT_DONE], $sformatf("%0s: QSTATUS 0x%0h after re-enable", what, value));
+  serve_until_done();
+  expected_slot = host.queues[queue].desc_base + RSY_DESC_BYTES * before_abort;
+  require(desc_reads[queue].size() > reads_before && desc_reads[queue][reads_before] == expected_slot,
+          $sformatf("%0s: first descriptor read after re-enable not at slot %0d", what,
+                    before_abort));
+  require(dispatch_count(queue) == 2,
+          $sformatf("%0s: %0d dispatches for two descriptors", what, dispatch_count(queue)));
+  require(first.done && second.done
+          && (first.completion[RSY_CW_STATUS] & 7) == (offset > 0 ? RSY_ST_ABORTED : RSY_ST_OK)
+          && (second.completion[RSY_CW_STATUS] & 7) == RSY_ST_OK,
+          $sformatf("%0s: jobs ended with status %0d and %0d", what,
+                    first.completion[RSY_CW_STATUS] & 7, second.completion[RSY_CW_STATUS] & 7));
+  close_trial(what);
+endtask
+
+task automatic test_abort_at_dispatch();
+  localparam int unsigned Q = 1;
+  sweep_times_t calibration;
+  rsy_job first;
+  rsy_job second;
+  bit [31:0] value;
+  longint offset;
+  longint latency;
+  int unsigned seen[longint];
+  int unsigned collisions = 0;
+  begin_queue_test(4000000);
+  log_hits = 1;
+
+  // the spectrum is made once, so that every trial allocates the same addresses
+  void'(make_job(Q, 16 * BINS_PER_BEAT, ORDINARY));
+  trial_memory_state = u_hbm.random.state;
+  trial_next_address = host.next_address;
+
+  // calibration: the same run without an abort
+  start_trial();
+  post_trial_jobs(Q, first, second);
+  while (dispatch_count(Q) == 0) @(posedge clk);
+  calibration.dispatch = trial_time(dispatches[0].cycle);
+  calibration.desc_read = trial_time(desc_read_cycles[Q][0]);
+  calibration.desc_return = trial_time(desc_returns[Q][0]);
+  serve_until_done();
+  require(first.done && second.done && first.completion[RSY_CW_STATUS] == 32'h8000_0000
+          && second.completion[RSY_CW_STATUS] == 32'h8000_0000, "calibration run not clean");
+  close_trial("calibration");
+  $display("%0s: calibration read the descriptor at %0d, it returned at %0d, dispatch at %0d",
+           test_name, calibration.desc_read, calibration.desc_return, calibration.dispatch);
+  require(calibration.dispatch > 2 * SWEEP_REACH, "dispatch too early for the sweep");
+
+  // one trial finds the write's latency, then the sweep steps the abort by one cycle
+  abort_trial(Q, calibration, longint'(calibration.dispatch), offset);
+  latency = offset;
+  seen[offset]++;
+  for (longint step = -longint'(SWEEP_REACH); step <= longint'(SWEEP_REACH); step++) begin
+    if (step == latency) continue;
+    abort_trial(Q, calibration, longint'(calibration.dispatch) + step - latency, offset);
+    if (offset != step)
+      fail($sformatf("abort reached the scheduler %0d cycles from the dispatch, %0d intended",
+                     offset, step));
+    seen[offset]++;
+  end
+
+  for (longint step = -longint'(SWEEP_REACH); step <= longint'(SWEEP_REACH); step++)
+    require(seen.exists(step), $sformatf("no trial with the abort %0d cycles from the dispatch", step));
+  if (seen.exists(0)) collisions = seen[0];
+  require(collisions > 0, "no abort reached the scheduler in the cycle of its queue's dispatch");
+  $display("%0s: %0d trials, QCTRL write to abort %0d cycles, %0d in the dispatch cycle",
+           test_name, seen.size(), latency, collisions);
+  log_hits = 0;
+endtask
+
+task automatic run_corner_test(string name, output bit found);
+  found = 1;
+  case (name)
+    "abort_at_dispatch": test_abort_at_dispatch();
+    default: found = 0;
+  endcase
+endtask
