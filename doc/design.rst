@@ -85,8 +85,11 @@ end, or when nothing is left to pack), counts each job's outstanding bursts and
 writes the completion record. ``rsy_cand_credit`` keeps each queue's ring
 reservation. ``cand_q_reserve_ok`` is held low for three cycles after a
 dispatch and after any change of the quota, ring size or ``CAND_HEAD``, so a
-second dispatch never sees a stale value. ``rsy_regs`` is the APB bank and
-the counters.
+second dispatch never sees a stale value. ``rsy_regs`` is the APB bank. It
+decodes the address, holds the global registers and counters, and leaves each
+queue's block to ``rsy_regs_queue``. Every 64-bit counter is an
+``rsy_regs_counter`` with a low half, a high half that steps when the low half
+wraps, and the holding register that a LO read loads for the HI read.
 
 Checkers and proofs
 ===================

@@ -1,3 +1,5 @@
+rtl/cand/rsy_regs_counter.v
+rtl/cand/rsy_regs_queue.v
 rtl/cand/rsy_regs.v
 rtl/cand/rsy_cand_buffer.v
 rtl/cand/rsy_cand_filter.v

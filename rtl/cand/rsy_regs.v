@@ -57,7 +57,6 @@ module rsy_regs (
 
   localparam QN = RSY_QUEUES;
   localparam CW = 3;
-  localparam COUNTER_W = 64;
   localparam [31:0] ID_VALUE = {24'h525359, RSY_BUILD_ID};
   localparam [4:0] LOG2_MAX_BINS = RSY_NBINS_W - 1;
   localparam [7:0] BEAT_BYTES = RSY_AXI_SW;
@@ -83,33 +82,6 @@ module rsy_regs (
   localparam [13:0] WA_READ_BURSTS_HI = RSY_REG_READ_BURSTS_HI[15:2];
   localparam [13:0] WA_READ_BEATS_LO = RSY_REG_READ_BEATS_LO[15:2];
   localparam [13:0] WA_READ_BEATS_HI = RSY_REG_READ_BEATS_HI[15:2];
-
-  // queue word offsets
-  localparam [4:0] QA_CTRL = RSY_QR_CTRL[6:2];
-  localparam [4:0] QA_STATUS = RSY_QR_STATUS[6:2];
-  localparam [4:0] QA_DESC_BASE_LO = RSY_QR_DESC_BASE_LO[6:2];
-  localparam [4:0] QA_DESC_BASE_HI = RSY_QR_DESC_BASE_HI[6:2];
-  localparam [4:0] QA_DESC_SIZE = RSY_QR_DESC_SIZE[6:2];
-  localparam [4:0] QA_DESC_TAIL = RSY_QR_DESC_TAIL[6:2];
-  localparam [4:0] QA_DESC_HEAD = RSY_QR_DESC_HEAD[6:2];
-  localparam [4:0] QA_QUANTUM = RSY_QR_QUANTUM[6:2];
-  localparam [4:0] QA_CAND_BASE_LO = RSY_QR_CAND_BASE_LO[6:2];
-  localparam [4:0] QA_CAND_BASE_HI = RSY_QR_CAND_BASE_HI[6:2];
-  localparam [4:0] QA_CAND_SIZE = RSY_QR_CAND_SIZE[6:2];
-  localparam [4:0] QA_CAND_HEAD = RSY_QR_CAND_HEAD[6:2];
-  localparam [4:0] QA_CAND_TAIL = RSY_QR_CAND_TAIL[6:2];
-  localparam [4:0] QA_QUOTA_SPECTRUM = RSY_QR_QUOTA_SPECTRUM[6:2];
-  localparam [4:0] QA_QUOTA_INTERVAL = RSY_QR_QUOTA_INTERVAL[6:2];
-  localparam [4:0] QA_IRQ_STATUS = RSY_QR_IRQ_STATUS[6:2];
-  localparam [4:0] QA_IRQ_ENABLE = RSY_QR_IRQ_ENABLE[6:2];
-  localparam [4:0] QA_JOBS = RSY_QR_JOBS[6:2];
-  localparam [4:0] QA_BINS_LO = RSY_QR_BINS_LO[6:2];
-  localparam [4:0] QA_BINS_HI = RSY_QR_BINS_HI[6:2];
-  localparam [4:0] QA_RECORDS = RSY_QR_RECORDS[6:2];
-  localparam [4:0] QA_DROP_SPECTRUM = RSY_QR_DROP_SPECTRUM[6:2];
-  localparam [4:0] QA_DROP_INTERVAL = RSY_QR_DROP_INTERVAL[6:2];
-  localparam [4:0] QA_READ_ERRORS = RSY_QR_READ_ERRORS[6:2];
-  localparam [4:0] QA_WRITE_ERRORS = RSY_QR_WRITE_ERRORS[6:2];
 
   localparam [8:0] QBLOCK_FIRST = RSY_REG_QBASE[15:7];
 
@@ -170,14 +142,6 @@ module rsy_regs (
   output wire regs_interval_restart;
   output wire [QN-1:0] irq;
 
-  // the high half steps in the same cycle as the low half wraps, so that neither
-  // carry chain is longer than 32 bits
-  function [COUNTER_W-1:0] count_up;
-    input [COUNTER_W-1:0] value;
-    begin
-      count_up = {value[63:32] + {31'd0, &value[31:0]}, value[31:0] + 32'd1};
-    end
-  endfunction
 
   // apb access phases
   reg pready_q;
@@ -185,6 +149,7 @@ module rsy_regs (
   reg [31:0] prdata_q;
   reg [RSY_APB_AW-1:2] paddr_q;
   wire access_first;
+  wire read_first;
   wire write_fire;
   wire [13:0] word_addr;
   wire global_hit;
@@ -195,6 +160,7 @@ module rsy_regs (
   wire [4:0] queue_word;
 
   assign access_first = apb_psel && apb_penable && !pready_q;
+  assign read_first = access_first && !apb_pwrite;
   assign write_fire = pready_q && apb_psel && apb_penable && apb_pwrite && !pslverr_q;
   assign word_addr = paddr_q[15:2];
   assign global_hit = (paddr_q[15:8] == 8'd0);
@@ -205,7 +171,7 @@ module rsy_regs (
   assign queue_word = paddr_q[6:2];
 
   // The address is taken in the setup phase, which APB holds for one cycle before
-  // every access phase, so that the input delay of PADDR stays off the read mux.
+  // every access phase, so the input delay of PADDR stays off the read mux.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       paddr_q <= {(RSY_APB_AW - 2) {1'b0}};
@@ -217,69 +183,31 @@ module rsy_regs (
   // global registers
   reg [31:0] interval_q;
   reg interval_restart_q;
-  reg [COUNTER_W-1:0] busy_count_q;
-  reg [COUNTER_W-1:0] stall_lane_count_q;
-  reg [COUNTER_W-1:0] stall_credit_count_q;
-  reg [COUNTER_W-1:0] read_burst_count_q;
-  reg [COUNTER_W-1:0] read_beat_count_q;
-  // counter events are registered once so that the 64-bit increments start from a flop
+  // Counter events are registered once, so the increments start from a flop.
   reg [4:0] count_events_q;
-  reg [31:0] busy_hold_q;
-  reg [31:0] stall_lane_hold_q;
-  reg [31:0] stall_credit_hold_q;
-  reg [31:0] read_burst_hold_q;
-  reg [31:0] read_beat_hold_q;
+  wire [31:0] busy_low;
+  wire [31:0] busy_held;
+  wire [31:0] stall_lane_low;
+  wire [31:0] stall_lane_held;
+  wire [31:0] stall_credit_low;
+  wire [31:0] stall_credit_held;
+  wire [31:0] read_burst_low;
+  wire [31:0] read_burst_held;
+  wire [31:0] read_beat_low;
+  wire [31:0] read_beat_held;
 
   // queue registers
-  reg [QN-1:0] enable_q;
-  reg [QN-1:0] drain_q;
-  reg [QN-1:0] abort_pulse_q;
-  reg [QN-1:0] ring_reset_q;
-  reg [QN-1:0] cand_reset_q;
-  reg [QN-1:0] abort_done_q;
-  reg [QN-1:0] abort_done_seen_q;
-  reg [QN-1:0] drained_seen_q;
-  reg [QN-1:0] desc_error_seen_q;
-  reg [QN-1:0] halt_desc_q;
-  reg [QN-1:0] halt_cmpl_q;
-  reg [25:0] desc_base_lo_q[0:QN-1];
-  reg [7:0] desc_base_hi_q[0:QN-1];
-  reg [RSY_DSIZE_W-1:0] desc_size_q[0:QN-1];
-  reg [RSY_DPTR_W-1:0] desc_tail_q[0:QN-1];
-  reg [RSY_DPTR_W-1:0] desc_head_q[0:QN-1];
-  reg [RSY_QUANTUM_W-1:0] quantum_q[0:QN-1];
-  reg [25:0] cand_base_lo_q[0:QN-1];
-  reg [7:0] cand_base_hi_q[0:QN-1];
-  reg [RSY_CSIZE_W-1:0] cand_size_q[0:QN-1];
-  reg [RSY_CPTR_W-1:0] cand_head_q[0:QN-1];
-  reg [RSY_CPTR_W-1:0] cand_tail_q[0:QN-1];
-  reg [RSY_QUOTA_W-1:0] quota_spectrum_q[0:QN-1];
-  reg [RSY_QUOTA_W-1:0] quota_interval_q[0:QN-1];
-  reg [3:0] irq_status_q[0:QN-1];
-  reg [3:0] irq_enable_q[0:QN-1];
-  reg [31:0] jobs_q[0:QN-1];
-  reg [COUNTER_W-1:0] bins_q[0:QN-1];
-  reg [31:0] bins_hold_q[0:QN-1];
-  reg [31:0] records_q[0:QN-1];
-  reg [31:0] drop_spectrum_q[0:QN-1];
-  reg [31:0] drop_interval_q[0:QN-1];
-  reg [31:0] read_errors_q[0:QN-1];
-  reg [31:0] write_errors_q[0:QN-1];
-
+  wire queue_mapped;
+  wire queue_read_only;
+  wire queue_ring_register;
+  wire queue_range_error;
+  wire [31:0] queue_rdata;
   wire [QN-1:0] queue_idle;
-  reg [15:0] records_high_q;
-  wire [5:0] queue_status[0:QN-1];
-  wire [QN-1:0] irq_level;
 
   // access decode
   reg global_mapped;
   reg global_writable;
   reg [31:0] global_rdata;
-  reg queue_mapped;
-  reg queue_read_only;
-  reg queue_ring_register;
-  reg queue_range_error;
-  reg [31:0] queue_rdata;
   wire access_error;
   wire read_error;
 
@@ -294,107 +222,18 @@ module rsy_regs (
         global_rdata = interval_q;
         global_writable = 1'b1;
       end
-      WA_IRQ_SUMMARY: global_rdata = {{(32 - QN) {1'b0}}, irq_level};
-      WA_BUSY_LO: global_rdata = busy_count_q[31:0];
-      WA_BUSY_HI: global_rdata = busy_hold_q;
-      WA_STALL_LANE_LO: global_rdata = stall_lane_count_q[31:0];
-      WA_STALL_LANE_HI: global_rdata = stall_lane_hold_q;
-      WA_STALL_CREDIT_LO: global_rdata = stall_credit_count_q[31:0];
-      WA_STALL_CREDIT_HI: global_rdata = stall_credit_hold_q;
-      WA_READ_BURSTS_LO: global_rdata = read_burst_count_q[31:0];
-      WA_READ_BURSTS_HI: global_rdata = read_burst_hold_q;
-      WA_READ_BEATS_LO: global_rdata = read_beat_count_q[31:0];
-      WA_READ_BEATS_HI: global_rdata = read_beat_hold_q;
+      WA_IRQ_SUMMARY: global_rdata = {{(32 - QN) {1'b0}}, irq};
+      WA_BUSY_LO: global_rdata = busy_low;
+      WA_BUSY_HI: global_rdata = busy_held;
+      WA_STALL_LANE_LO: global_rdata = stall_lane_low;
+      WA_STALL_LANE_HI: global_rdata = stall_lane_held;
+      WA_STALL_CREDIT_LO: global_rdata = stall_credit_low;
+      WA_STALL_CREDIT_HI: global_rdata = stall_credit_held;
+      WA_READ_BURSTS_LO: global_rdata = read_burst_low;
+      WA_READ_BURSTS_HI: global_rdata = read_burst_held;
+      WA_READ_BEATS_LO: global_rdata = read_beat_low;
+      WA_READ_BEATS_HI: global_rdata = read_beat_held;
       default: global_mapped = 1'b0;
-    endcase
-  end
-
-  always @(*) begin
-    queue_mapped = 1'b1;
-    queue_read_only = 1'b0;
-    queue_ring_register = 1'b0;
-    queue_range_error = 1'b0;
-    queue_rdata = 32'd0;
-    case (queue_word)
-      QA_CTRL: queue_rdata = {30'd0, drain_q[queue_index], enable_q[queue_index]};
-      QA_STATUS: begin
-        queue_rdata = {26'd0, queue_status[queue_index]};
-        queue_read_only = 1'b1;
-      end
-      QA_DESC_BASE_LO: begin
-        queue_rdata = {desc_base_lo_q[queue_index], 6'd0};
-        queue_ring_register = 1'b1;
-      end
-      QA_DESC_BASE_HI: begin
-        queue_rdata = {24'd0, desc_base_hi_q[queue_index]};
-        queue_ring_register = 1'b1;
-      end
-      QA_DESC_SIZE: begin
-        queue_rdata = {{(32 - RSY_DSIZE_W) {1'b0}}, desc_size_q[queue_index]};
-        queue_ring_register = 1'b1;
-        queue_range_error = (apb_pwdata < 32'd1) || (apb_pwdata > 32'd15);
-      end
-      QA_DESC_TAIL: queue_rdata = {{(32 - RSY_DPTR_W) {1'b0}}, desc_tail_q[queue_index]};
-      QA_DESC_HEAD: begin
-        queue_rdata = {{(32 - RSY_DPTR_W) {1'b0}}, desc_head_q[queue_index]};
-        queue_read_only = 1'b1;
-      end
-      QA_QUANTUM: queue_rdata = {{(32 - RSY_QUANTUM_W) {1'b0}}, quantum_q[queue_index]};
-      QA_CAND_BASE_LO: begin
-        queue_rdata = {cand_base_lo_q[queue_index], 6'd0};
-        queue_ring_register = 1'b1;
-      end
-      QA_CAND_BASE_HI: begin
-        queue_rdata = {24'd0, cand_base_hi_q[queue_index]};
-        queue_ring_register = 1'b1;
-      end
-      QA_CAND_SIZE: begin
-        queue_rdata = {{(32 - RSY_CSIZE_W) {1'b0}}, cand_size_q[queue_index]};
-        queue_ring_register = 1'b1;
-        queue_range_error = (apb_pwdata < 32'd2) || (apb_pwdata > 32'd24);
-      end
-      QA_CAND_HEAD: queue_rdata = cand_head_q[queue_index];
-      QA_CAND_TAIL: begin
-        queue_rdata = cand_tail_q[queue_index];
-        queue_read_only = 1'b1;
-      end
-      QA_QUOTA_SPECTRUM: queue_rdata = {{(32 - RSY_QUOTA_W) {1'b0}}, quota_spectrum_q[queue_index]};
-      QA_QUOTA_INTERVAL: queue_rdata = {{(32 - RSY_QUOTA_W) {1'b0}}, quota_interval_q[queue_index]};
-      QA_IRQ_STATUS: queue_rdata = {28'd0, irq_status_q[queue_index]};
-      QA_IRQ_ENABLE: queue_rdata = {28'd0, irq_enable_q[queue_index]};
-      QA_JOBS: begin
-        queue_rdata = jobs_q[queue_index];
-        queue_read_only = 1'b1;
-      end
-      QA_BINS_LO: begin
-        queue_rdata = bins_q[queue_index][31:0];
-        queue_read_only = 1'b1;
-      end
-      QA_BINS_HI: begin
-        queue_rdata = bins_hold_q[queue_index];
-        queue_read_only = 1'b1;
-      end
-      QA_RECORDS: begin
-        queue_rdata = records_q[queue_index];
-        queue_read_only = 1'b1;
-      end
-      QA_DROP_SPECTRUM: begin
-        queue_rdata = drop_spectrum_q[queue_index];
-        queue_read_only = 1'b1;
-      end
-      QA_DROP_INTERVAL: begin
-        queue_rdata = drop_interval_q[queue_index];
-        queue_read_only = 1'b1;
-      end
-      QA_READ_ERRORS: begin
-        queue_rdata = read_errors_q[queue_index];
-        queue_read_only = 1'b1;
-      end
-      QA_WRITE_ERRORS: begin
-        queue_rdata = write_errors_q[queue_index];
-        queue_read_only = 1'b1;
-      end
-      default: queue_mapped = 1'b0;
     endcase
   end
 
@@ -406,8 +245,8 @@ module rsy_regs (
                    || (apb_pwrite && queue_range_error))
     : 1'b1;
 
-  // the write checks do not reach PRDATA, which a write clears anyway, so the
-  // input delay of PWDATA stays off the read mux
+  // The write checks do not reach PRDATA, which a write clears anyway, so the
+  // input delay of PWDATA stays off the read mux.
   assign read_error = global_hit ? !global_mapped : queue_hit ? !queue_mapped : 1'b1;
 
   // response, one wait state
@@ -440,31 +279,18 @@ module rsy_regs (
   wire global_read_lo;
 
   assign global_write   = write_fire && global_hit;
-  assign global_read_lo = access_first && !apb_pwrite && global_hit && global_mapped;
+  assign global_read_lo = read_first && global_hit && global_mapped;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       interval_q <= 32'd0;
       interval_restart_q <= 1'b0;
       count_events_q <= 5'd0;
-      records_high_q <= 16'd0;
-      busy_count_q <= {COUNTER_W{1'b0}};
-      stall_lane_count_q <= {COUNTER_W{1'b0}};
-      stall_credit_count_q <= {COUNTER_W{1'b0}};
-      read_burst_count_q <= {COUNTER_W{1'b0}};
-      read_beat_count_q <= {COUNTER_W{1'b0}};
-      busy_hold_q <= 32'd0;
-      stall_lane_hold_q <= 32'd0;
-      stall_credit_hold_q <= 32'd0;
-      read_burst_hold_q <= 32'd0;
-      read_beat_hold_q <= 32'd0;
     end else begin
       interval_restart_q <= global_write && (word_addr == WA_INTERVAL);
       if (global_write && (word_addr == WA_INTERVAL)) begin
         interval_q <= apb_pwdata;
       end
-
-      records_high_q <= cmpl_records[31:16];
 
       count_events_q <= {
         lkp_count_busy,
@@ -473,284 +299,106 @@ module rsy_regs (
         pref_count_burst,
         rtn_count_beat
       };
-      if (count_events_q[4]) begin
-        busy_count_q <= count_up(busy_count_q);
-      end
-      if (count_events_q[3]) begin
-        stall_lane_count_q <= count_up(stall_lane_count_q);
-      end
-      if (count_events_q[2]) begin
-        stall_credit_count_q <= count_up(stall_credit_count_q);
-      end
-      if (count_events_q[1]) begin
-        read_burst_count_q <= count_up(read_burst_count_q);
-      end
-      if (count_events_q[0]) begin
-        read_beat_count_q <= count_up(read_beat_count_q);
-      end
-
-      if (global_read_lo) begin
-        case (word_addr)
-          WA_BUSY_LO: busy_hold_q <= busy_count_q[63:32];
-          WA_STALL_LANE_LO: stall_lane_hold_q <= stall_lane_count_q[63:32];
-          WA_STALL_CREDIT_LO: stall_credit_hold_q <= stall_credit_count_q[63:32];
-          WA_READ_BURSTS_LO: read_burst_hold_q <= read_burst_count_q[63:32];
-          WA_READ_BEATS_LO: read_beat_hold_q <= read_beat_count_q[63:32];
-          default: ;
-        endcase
-      end
     end
   end
 
-  // per-queue registers
-  genvar queue;
-  generate
-    for (queue = 0; queue < QN; queue = queue + 1) begin : g_queue
-      wire selected;
-      wire write_here;
-      wire read_bins_lo;
-      wire ctrl_write;
-      wire abort_write;
-      wire desc_ring_write;
-      wire cand_ring_write;
-      wire cmpl_here;
-      wire filt_here;
-      wire abort_done_event;
-      wire desc_error_event;
-      wire drained_event;
-      wire halt_desc_next;
-      wire halt_cmpl_next;
-      wire error_event;
-      wire [3:0] irq_event;
-      reg [15:0] tail_low_q;
-      reg tail_carry_q;
-      reg tail_high_step_q;
-      wire [16:0] tail_low_next;
-      wire [15:0] tail_high_next;
+  rsy_regs_counter u_busy (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .step   (count_events_q[4]),
+    .capture(global_read_lo && (word_addr == WA_BUSY_LO)),
+    .low    (busy_low),
+    .held   (busy_held)
+  );
 
-      assign selected = queue_hit && (queue_index == queue);
-      assign write_here = write_fire && selected;
-      assign read_bins_lo = access_first && !apb_pwrite && selected && (queue_word == QA_BINS_LO);
-      assign ctrl_write = write_here && (queue_word == QA_CTRL);
-      assign abort_write = ctrl_write && apb_pwdata[RSY_QC_ABORT];
-      assign desc_ring_write = write_here && ((queue_word == QA_DESC_BASE_LO)
-                                           || (queue_word == QA_DESC_BASE_HI)
-                                           || (queue_word == QA_DESC_SIZE));
-      assign cand_ring_write = write_here && ((queue_word == QA_CAND_BASE_LO)
-                                           || (queue_word == QA_CAND_BASE_HI)
-                                           || (queue_word == QA_CAND_SIZE));
-      assign cmpl_here = cmpl_valid && (cmpl_queue == queue);
-      assign filt_here = filt_count_valid && (filt_count_queue == queue);
+  rsy_regs_counter u_stall_lane (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .step   (count_events_q[3]),
+    .capture(global_read_lo && (word_addr == WA_STALL_LANE_LO)),
+    .low    (stall_lane_low),
+    .held   (stall_lane_held)
+  );
 
-      assign abort_done_event = sched_q_abort_done[queue] && !abort_done_seen_q[queue];
-      assign drained_event = sched_q_drained[queue] && !drained_seen_q[queue];
-      // status inputs are taken on their rising edge, so that a level which outlives
-      // a clearing write does not set the bit again
-      assign desc_error_event = sched_q_desc_error[queue] && !desc_error_seen_q[queue];
-      assign halt_desc_next = desc_error_event || (halt_desc_q[queue] && !desc_ring_write);
-      assign halt_cmpl_next = (cmpl_here && cmpl_halt) || (halt_cmpl_q[queue] && !desc_ring_write);
-      assign error_event = (halt_desc_next && !halt_desc_q[queue])
-                        || (halt_cmpl_next && !halt_cmpl_q[queue]);
-      assign irq_event = {abort_done_event, drained_event, error_event, cmpl_here};
+  rsy_regs_counter u_stall_credit (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .step   (count_events_q[2]),
+    .capture(global_read_lo && (word_addr == WA_STALL_CREDIT_LO)),
+    .low    (stall_credit_low),
+    .held   (stall_credit_held)
+  );
 
-      assign queue_idle[queue] = !enable_q[queue] && sched_q_idle[queue];
-      assign queue_status[queue] = {
-        halt_cmpl_q[queue],
-        halt_desc_q[queue],
-        abort_done_q[queue],
-        sched_q_drained[queue],
-        queue_idle[queue],
-        sched_q_busy[queue]
-      };
-      assign irq_level[queue] = |(irq_status_q[queue] & irq_enable_q[queue]);
+  rsy_regs_counter u_read_bursts (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .step   (count_events_q[1]),
+    .capture(global_read_lo && (word_addr == WA_READ_BURSTS_LO)),
+    .low    (read_burst_low),
+    .held   (read_burst_held)
+  );
 
-      // control and status
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          enable_q[queue] <= 1'b0;
-          drain_q[queue] <= 1'b0;
-          abort_pulse_q[queue] <= 1'b0;
-          ring_reset_q[queue] <= 1'b0;
-          cand_reset_q[queue] <= 1'b0;
-          abort_done_q[queue] <= 1'b0;
-          abort_done_seen_q[queue] <= 1'b0;
-          drained_seen_q[queue] <= 1'b0;
-          desc_error_seen_q[queue] <= 1'b0;
-          halt_desc_q[queue] <= 1'b0;
-          halt_cmpl_q[queue] <= 1'b0;
-          irq_status_q[queue] <= 4'd0;
-          irq_enable_q[queue] <= 4'd0;
-        end else begin
-          abort_pulse_q[queue] <= abort_write;
-          ring_reset_q[queue] <= desc_ring_write;
-          cand_reset_q[queue] <= cand_ring_write;
-          abort_done_seen_q[queue] <= sched_q_abort_done[queue];
-          drained_seen_q[queue] <= sched_q_drained[queue];
-          desc_error_seen_q[queue] <= sched_q_desc_error[queue];
-          halt_desc_q[queue] <= halt_desc_next;
-          halt_cmpl_q[queue] <= halt_cmpl_next;
+  rsy_regs_counter u_read_beats (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .step   (count_events_q[0]),
+    .capture(global_read_lo && (word_addr == WA_READ_BEATS_LO)),
+    .low    (read_beat_low),
+    .held   (read_beat_held)
+  );
 
-          if (ctrl_write) begin
-            enable_q[queue] <= apb_pwdata[RSY_QC_ENABLE];
-            drain_q[queue]  <= apb_pwdata[RSY_QC_DRAIN];
-          end
-
-          // the done event wins over a clearing write in the same cycle
-          if (abort_done_event) begin
-            abort_done_q[queue] <= 1'b1;
-          end else if (abort_write || (ctrl_write && apb_pwdata[RSY_QC_ENABLE])) begin
-            abort_done_q[queue] <= 1'b0;
-          end
-
-          if (write_here && (queue_word == QA_IRQ_STATUS)) begin
-            irq_status_q[queue] <= (irq_status_q[queue] & ~apb_pwdata[3:0]) | irq_event;
-          end else begin
-            irq_status_q[queue] <= irq_status_q[queue] | irq_event;
-          end
-          if (write_here && (queue_word == QA_IRQ_ENABLE)) begin
-            irq_enable_q[queue] <= apb_pwdata[3:0];
-          end
-        end
-      end
-
-      // ring and quota registers
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          desc_base_lo_q[queue] <= 26'd0;
-          desc_base_hi_q[queue] <= 8'd0;
-          desc_size_q[queue] <= 4'd1;
-          desc_tail_q[queue] <= {RSY_DPTR_W{1'b0}};
-          desc_head_q[queue] <= {RSY_DPTR_W{1'b0}};
-          quantum_q[queue] <= RSY_QUANTUM_RESET;
-          cand_base_lo_q[queue] <= 26'd0;
-          cand_base_hi_q[queue] <= 8'd0;
-          cand_size_q[queue] <= 5'd2;
-          cand_head_q[queue] <= {RSY_CPTR_W{1'b0}};
-          cand_tail_q[queue] <= {RSY_CPTR_W{1'b0}};
-          quota_spectrum_q[queue] <= {RSY_QUOTA_W{1'b0}};
-          quota_interval_q[queue] <= {RSY_QUOTA_W{1'b0}};
-        end else begin
-          if (write_here) begin
-            case (queue_word)
-              QA_DESC_BASE_LO: desc_base_lo_q[queue] <= apb_pwdata[31:6];
-              QA_DESC_BASE_HI: desc_base_hi_q[queue] <= apb_pwdata[7:0];
-              QA_DESC_SIZE: desc_size_q[queue] <= apb_pwdata[RSY_DSIZE_W-1:0];
-              QA_QUANTUM: quantum_q[queue] <= apb_pwdata[RSY_QUANTUM_W-1:0];
-              QA_CAND_BASE_LO: cand_base_lo_q[queue] <= apb_pwdata[31:6];
-              QA_CAND_BASE_HI: cand_base_hi_q[queue] <= apb_pwdata[7:0];
-              QA_CAND_SIZE: cand_size_q[queue] <= apb_pwdata[RSY_CSIZE_W-1:0];
-              QA_CAND_HEAD: cand_head_q[queue] <= apb_pwdata;
-              QA_QUOTA_SPECTRUM: quota_spectrum_q[queue] <= apb_pwdata[RSY_QUOTA_W-1:0];
-              QA_QUOTA_INTERVAL: quota_interval_q[queue] <= apb_pwdata[RSY_QUOTA_W-1:0];
-              default: ;
-            endcase
-          end
-
-          if (desc_ring_write) begin
-            desc_tail_q[queue] <= {RSY_DPTR_W{1'b0}};
-          end else if (write_here && (queue_word == QA_DESC_TAIL)) begin
-            desc_tail_q[queue] <= apb_pwdata[RSY_DPTR_W-1:0];
-          end
-
-          if (desc_ring_write) begin
-            desc_head_q[queue] <= {RSY_DPTR_W{1'b0}};
-          end else if (cmpl_here) begin
-            desc_head_q[queue] <= desc_head_q[queue] + 1'b1;
-          end
-
-          if (cand_ring_write) begin
-            cand_head_q[queue] <= {RSY_CPTR_W{1'b0}};
-            cand_tail_q[queue] <= {RSY_CPTR_W{1'b0}};
-          end else if (tail_high_step_q) begin
-            cand_tail_q[queue] <= {tail_high_next, tail_low_q};
-          end
-        end
-      end
-
-      // The tail adds its low half in the completion cycle and its high half one
-      // cycle later, and CAND_TAIL shows both at once, a cycle after the DONE event.
-      assign tail_low_next = {1'b0, tail_low_q} + {1'b0, cmpl_records[15:0]};
-      assign tail_high_next = cand_tail_q[queue][31:16] + records_high_q + {15'd0, tail_carry_q};
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          tail_low_q <= 16'd0;
-          tail_carry_q <= 1'b0;
-          tail_high_step_q <= 1'b0;
-        end else if (cand_ring_write) begin
-          tail_low_q <= 16'd0;
-          tail_carry_q <= 1'b0;
-          tail_high_step_q <= 1'b0;
-        end else begin
-          tail_high_step_q <= cmpl_select[queue];
-          if (cmpl_select[queue]) begin
-            tail_low_q <= tail_low_next[15:0];
-            tail_carry_q <= tail_low_next[16];
-          end
-        end
-      end
-
-      // queue counters
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          jobs_q[queue] <= 32'd0;
-          bins_q[queue] <= {COUNTER_W{1'b0}};
-          bins_hold_q[queue] <= 32'd0;
-          records_q[queue] <= 32'd0;
-          drop_spectrum_q[queue] <= 32'd0;
-          drop_interval_q[queue] <= 32'd0;
-          read_errors_q[queue] <= 32'd0;
-          write_errors_q[queue] <= 32'd0;
-        end else begin
-          if (cmpl_here) begin
-            jobs_q[queue] <= jobs_q[queue] + 1'b1;
-          end
-          if (cmpl_here && cmpl_read_error) begin
-            read_errors_q[queue] <= read_errors_q[queue] + 1'b1;
-          end
-          if (wr_error_valid && (wr_error_queue == queue)) begin
-            write_errors_q[queue] <= write_errors_q[queue] + 1'b1;
-          end
-          if (filt_here && filt_count_bin) begin
-            bins_q[queue] <= count_up(bins_q[queue]);
-          end
-          if (filt_here) begin
-            records_q[queue] <= records_q[queue] + {{(32 - CW) {1'b0}}, filt_count_accept};
-            drop_spectrum_q[queue] <= drop_spectrum_q[queue]
-                                    + {{(32 - CW) {1'b0}}, filt_count_drop_spectrum};
-            drop_interval_q[queue] <= drop_interval_q[queue]
-                                    + {{(32 - CW) {1'b0}}, filt_count_drop_interval};
-          end
-          if (read_bins_lo) begin
-            bins_hold_q[queue] <= bins_q[queue][63:32];
-          end
-        end
-      end
-
-      // outputs
-      assign cand_q_enable[queue] = enable_q[queue];
-      assign cand_q_drain[queue] = drain_q[queue];
-      assign cand_q_abort[queue] = abort_pulse_q[queue];
-      assign cand_q_ring_reset[queue] = ring_reset_q[queue];
-      assign cand_q_desc_base[queue*RSY_AXI_AW+:RSY_AXI_AW] = {
-        desc_base_hi_q[queue], desc_base_lo_q[queue], 6'd0
-      };
-      assign cand_q_desc_size[queue*RSY_DSIZE_W+:RSY_DSIZE_W] = desc_size_q[queue];
-      assign cand_q_desc_tail[queue*RSY_DPTR_W+:RSY_DPTR_W] = desc_tail_q[queue];
-      assign cand_q_quantum[queue*RSY_QUANTUM_W+:RSY_QUANTUM_W] = quantum_q[queue];
-      assign cand_q_quota[queue*RSY_QUOTA_W+:RSY_QUOTA_W] = quota_spectrum_q[queue];
-      assign cand_q_halt[queue] = halt_cmpl_q[queue];
-      assign regs_q_cand_base[queue*RSY_AXI_AW+:RSY_AXI_AW] = {
-        cand_base_hi_q[queue], cand_base_lo_q[queue], 6'd0
-      };
-      assign regs_q_cand_size[queue*RSY_CSIZE_W+:RSY_CSIZE_W] = cand_size_q[queue];
-      assign regs_q_cand_head[queue*RSY_CPTR_W+:RSY_CPTR_W] = cand_head_q[queue];
-      assign regs_q_cand_tail[queue*RSY_CPTR_W+:RSY_CPTR_W] = cand_tail_q[queue];
-      assign regs_q_cand_reset[queue] = cand_reset_q[queue];
-      assign regs_q_quota_interval[queue*RSY_QUOTA_W+:RSY_QUOTA_W] = quota_interval_q[queue];
-      assign irq[queue] = irq_level[queue];
-    end
-  endgenerate
+  rsy_regs_queue u_queue (
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .write_fire              (write_fire),
+    .read_first              (read_first),
+    .queue_hit               (queue_hit),
+    .queue_index             (queue_index),
+    .queue_word              (queue_word),
+    .apb_pwdata              (apb_pwdata),
+    .sched_q_idle            (sched_q_idle),
+    .sched_q_busy            (sched_q_busy),
+    .sched_q_drained         (sched_q_drained),
+    .sched_q_abort_done      (sched_q_abort_done),
+    .sched_q_desc_error      (sched_q_desc_error),
+    .filt_count_valid        (filt_count_valid),
+    .filt_count_queue        (filt_count_queue),
+    .filt_count_bin          (filt_count_bin),
+    .filt_count_accept       (filt_count_accept),
+    .filt_count_drop_spectrum(filt_count_drop_spectrum),
+    .filt_count_drop_interval(filt_count_drop_interval),
+    .wr_error_valid          (wr_error_valid),
+    .wr_error_queue          (wr_error_queue),
+    .cmpl_valid              (cmpl_valid),
+    .cmpl_queue              (cmpl_queue),
+    .cmpl_select             (cmpl_select),
+    .cmpl_records            (cmpl_records),
+    .cmpl_read_error         (cmpl_read_error),
+    .cmpl_halt               (cmpl_halt),
+    .queue_mapped            (queue_mapped),
+    .queue_read_only         (queue_read_only),
+    .queue_ring_register     (queue_ring_register),
+    .queue_range_error       (queue_range_error),
+    .queue_rdata             (queue_rdata),
+    .queue_idle              (queue_idle),
+    .cand_q_enable           (cand_q_enable),
+    .cand_q_drain            (cand_q_drain),
+    .cand_q_abort            (cand_q_abort),
+    .cand_q_ring_reset       (cand_q_ring_reset),
+    .cand_q_desc_base        (cand_q_desc_base),
+    .cand_q_desc_size        (cand_q_desc_size),
+    .cand_q_desc_tail        (cand_q_desc_tail),
+    .cand_q_quantum          (cand_q_quantum),
+    .cand_q_quota            (cand_q_quota),
+    .cand_q_halt             (cand_q_halt),
+    .regs_q_cand_base        (regs_q_cand_base),
+    .regs_q_cand_size        (regs_q_cand_size),
+    .regs_q_cand_head        (regs_q_cand_head),
+    .regs_q_cand_tail        (regs_q_cand_tail),
+    .regs_q_cand_reset       (regs_q_cand_reset),
+    .regs_q_quota_interval   (regs_q_quota_interval),
+    .irq                     (irq)
+  );
 
   assign regs_interval = interval_q;
   assign regs_interval_restart = interval_restart_q;

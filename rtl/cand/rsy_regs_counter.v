@@ -1,0 +1,43 @@
+module rsy_regs_counter (
+  clk,
+  rst_n,
+  step,
+  capture,
+  low,
+  held
+);
+  input wire clk;
+  input wire rst_n;
+  input wire step;
+  input wire capture;
+  output wire [31:0] low;
+  output wire [31:0] held;
+
+  reg [31:0] low_q;
+  reg [31:0] high_q;
+  reg [31:0] held_q;
+
+  // The high half steps in the same cycle as the low half wraps, so neither
+  // carry chain is longer than 32 bits.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      low_q  <= 32'd0;
+      high_q <= 32'd0;
+      held_q <= 32'd0;
+    end else begin
+      if (step) begin
+        low_q <= low_q + 32'd1;
+        if (&low_q) begin
+          high_q <= high_q + 32'd1;
+        end
+      end
+      if (capture) begin
+        held_q <= high_q;
+      end
+    end
+  end
+
+  assign low  = low_q;
+  assign held = held_q;
+
+endmodule
