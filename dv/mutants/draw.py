@@ -162,12 +162,11 @@ def main():
     operators = read_operators()
     rows = read_table(args.table)
     # rows drawn earlier, where their lines stand now, so that none is drawn twice
-    from run import current_line
+    from run import current_place
     taken = set()
     for row in rows:
-        with open(row["file"]) as handle:
-            number = current_line(row, handle.read().split("\n"))
-        taken.add((row["file"], number or int(row["line"])))
+        path, number, _ = current_place(row, ".")
+        taken.add((path, number) if number else (row["file"], int(row["line"])))
     # a retired row stays in the table as a comment, and its id is never given again
     with open(args.table) as handle:
         numbers = [int(match.group(1)) for match in

@@ -32,6 +32,8 @@ SUITES = {
 TOP_LISTS = ("dv/tests/tests.list", "dv/tests/queue_tests.list", "dv/tests/mutant_tests.list")
 PROOF = "proof:"
 PROOF_TIMEOUT = 1800
+# neighbouring lines on either side that must move with a drawn line into another file
+CONTEXT = 2
 
 
 def git(*words):
@@ -41,10 +43,16 @@ def git(*words):
     return result.stdout
 
 
-def drawn_text(row):
-    """The file as it read when ROW was drawn: at the commit that added the row, or at the first
-    later commit of the file, or in the work tree, whichever first reads the row's text at its
-    line. None when none of them does."""
+def show(commit, path):
+    """The lines of PATH at COMMIT, or None where the commit has no such file."""
+    shown = subprocess.run(["git", "show", f"{commit}:{path}"], capture_output=True, text=True)
+    return shown.stdout.split("\n") if shown.returncode == 0 else None
+
+
+def drawn_version(row):
+    """(commit, lines) of the file as it read when ROW was drawn: at the commit that added the
+    row, or at the first later commit of the file, whichever first reads the row's text at its
+    line, else (None, lines) from the work tree when it does. None when none of them does."""
     key = "\t".join(row[column] for column in ("id", "kind", "file", "line"))
     commits = git("log", "--reverse", "--format=%H", "-S", key, "--",
                   os.path.join(HERE, "mutants.tsv")).split()
@@ -54,43 +62,94 @@ def drawn_text(row):
                                       "--", row["file"]).split()
     number = int(row["line"])
     for version in versions:
-        shown = subprocess.run(["git", "show", f"{version}:{row['file']}"],
-                               capture_output=True, text=True)
-        lines = shown.stdout.split("\n") if shown.returncode == 0 else []
+        lines = show(version, row["file"]) or []
         if number <= len(lines) and lines[number - 1].strip() == row["old"]:
-            return lines
-    with open(row["file"]) as handle:
-        lines = handle.read().split("\n")
-    if number <= len(lines) and lines[number - 1].strip() == row["old"]:
-        return lines
+            return version, lines
+    if os.path.exists(row["file"]):
+        with open(row["file"]) as handle:
+            lines = handle.read().split("\n")
+        if number <= len(lines) and lines[number - 1].strip() == row["old"]:
+            return None, lines
     return None
 
 
-def current_line(row, lines):
-    """The drawn line of ROW followed through later edits of its file, or 0 once it was
-    edited or removed."""
-    number = int(row["line"])
-    drawn = drawn_text(row)
-    if drawn is None:
-        return 0
-    matcher = difflib.SequenceMatcher(None, drawn, lines, autojunk=False)
+def map_line(old, number, new):
+    """Line NUMBER of OLD in NEW when a diff keeps it unchanged, else 0."""
+    matcher = difflib.SequenceMatcher(None, old, new, autojunk=False)
     for old_start, new_start, size in matcher.get_matching_blocks():
         if old_start < number <= old_start + size:
             return new_start + number - old_start
     return 0
 
 
+def moved_line(commit, lines, number):
+    """The places (path, lines, number) in the files that COMMIT added where line NUMBER of LINES
+    stands with its CONTEXT neighbours on either side, all unchanged but for their indentation."""
+    low = max(0, number - 1 - CONTEXT)
+    window = [line.strip() for line in lines[low:number + CONTEXT]]
+    offset = number - low
+    added = git("diff", "--name-only", "--diff-filter=A", f"{commit}^", commit).split()
+    places = []
+    for path in added:
+        text = show(commit, path) or []
+        stripped = [line.strip() for line in text]
+        for start in range(len(stripped) - len(window) + 1):
+            if stripped[start:start + len(window)] == window:
+                places.append((path, text, start + offset))
+    return places
+
+
+def current_place(row, tree):
+    """(file, line, detail) of the drawn line of ROW followed through the later commits and into
+    TREE. The line is 0 once the line was edited or removed, and detail then says why."""
+    drawn = drawn_version(row)
+    if drawn is None:
+        return row["file"], 0, f"{row['file']}:{row['line']} never read as drawn"
+    commit, lines = drawn
+    path, number = row["file"], int(row["line"])
+    while commit:
+        later = git("log", "--reverse", "--format=%H", f"{commit}..HEAD", "--", path).split()
+        for version in later:
+            text = show(version, path)
+            following = map_line(lines, number, text) if text is not None else 0
+            if following:
+                lines, number = text, following
+                continue
+            # a line that left its file unchanged is looked for in the files the commit added
+            places = moved_line(version, lines, number)
+            if len(places) != 1:
+                return path, 0, (f"{path}:{number} was edited or removed in {version[:7]}, and the "
+                                 f"commit added it, with {CONTEXT} lines either side, in "
+                                 f"{len(places)} places")
+            path, lines, number = places[0]
+            commit = version
+            break
+        else:
+            commit = None
+
+    tree_path = os.path.join(tree, path)
+    if not os.path.exists(tree_path):
+        return path, 0, f"{path} is not in the work tree"
+    with open(tree_path) as handle:
+        number = map_line(lines, number, handle.read().split("\n"))
+    if not number:
+        return path, 0, f"{row['file']}:{row['line']} as drawn has been edited or removed"
+    return path, number, ""
+
+
 def plant(row, tree):
-    path = os.path.join(tree, row["file"])
-    with open(path) as handle:
+    """Plants ROW's fault in TREE: (file, line), or (None, why) when the line is gone."""
+    path, number, detail = current_place(row, tree)
+    if not number:
+        return None, detail
+    full = os.path.join(tree, path)
+    with open(full) as handle:
         lines = handle.read().split("\n")
-    number = current_line(row, lines)
-    if number:
-        indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
-        lines[number - 1] = indent + row["new"]
-        with open(path, "w") as handle:
-            handle.write("\n".join(lines))
-    return number
+    indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + row["new"]
+    with open(full, "w") as handle:
+        handle.write("\n".join(lines))
+    return path, number
 
 
 def copy_tree(tree):
@@ -180,7 +239,7 @@ def run_test(tree, name, args):
     return "pass", f"{name} passed"
 
 
-def run_proof(tree, name, row):
+def run_proof(tree, name, path):
     """Runs dv/mutants/proofs/NAME.sby, or every NAME_*.sby, in TREE. Each proof may read gold.v
     (the file under test as it stands) and gate.v (the same file with the fault), their modules
     renamed with those suffixes."""
@@ -189,8 +248,8 @@ def run_proof(tree, name, row):
                      + glob.glob(os.path.join(folder, name + "_*.sby")))
     if not scripts:
         return None, f"no proof {name}.sby or {name}_*.sby in dv/mutants/proofs"
-    for suffix, path in (("gold", row["file"]), ("gate", os.path.join(tree, row["file"]))):
-        with open(path) as handle:
+    for suffix, source in (("gold", path), ("gate", os.path.join(tree, path))):
+        with open(source) as handle:
             text = handle.read()
         text = re.sub(r"^(\s*module\s+)(\w+)", rf"\1\2_{suffix}", text, flags=re.M)
         with open(os.path.join(folder, suffix + ".v"), "w") as handle:
@@ -230,26 +289,28 @@ class Baseline:
 def run_one(row, args, baseline):
     tree = os.path.abspath(os.path.join(args.out, row["id"]))
     copy_tree(tree)
-    if not plant(row, tree):
-        return "line gone", f"{row['file']}:{row['line']} as drawn has been edited or removed"
+    path, number = plant(row, tree)
+    if path is None:
+        return "line gone", number
+    place = f"at {path}:{number}"
 
     if row["test"].startswith(PROOF):
-        proved, detail = run_proof(tree, row["test"][len(PROOF):], row)
+        proved, detail = run_proof(tree, row["test"][len(PROOF):], path)
         if proved is None:
-            return "no test", detail
-        return ("equivalent" if proved else "unproved"), detail
+            return "no test", f"{place}, {detail}"
+        return ("equivalent" if proved else "unproved"), f"{place}, {detail}"
 
     state, detail = baseline.result(row["test"])
     if state != "pass":
         return "no test", f"{row['test']} does not pass without the fault ({detail})"
     state, detail = run_test(tree, row["test"], args)
     if state == "fail":
-        return "killed", detail
+        return "killed", f"{place}, {detail}"
     if state == "time-out":
-        return "time-out", "wall-clock time-out, which is no kill"
+        return "time-out", f"{place}, wall-clock time-out, which is no kill"
     if state == "pass":
-        return "survived", f"{row['test']} passed with the fault in place"
-    return state, detail
+        return "survived", f"{place}, {row['test']} passed with the fault in place"
+    return state, f"{place}, {detail}"
 
 
 def main():
