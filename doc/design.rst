@@ -43,7 +43,10 @@ with one shared multiplier stepping over the generators. ``rsy_pref_gen``
 holds the generators and their horizons, ``rsy_pref_arb`` picks the lowest
 horizon over a registered comparison tree (one grant at most every six cycles
 in the large build, about 43 B/cycle against the 33 needed), and
-``rsy_pref_tags`` allocates the 64 ARIDs. ``rsy_pref_ring`` keeps each ring's
+``rsy_pref_tags`` allocates the 64 ARIDs. The horizon differences are split
+over the snapshot and key stages, and the winner's request and job leave the
+tree with its index, so the grant is formed from registers and the live kill
+bits only. ``rsy_pref_ring`` keeps each ring's
 slots in order with allocated, landed and first bits. ``rsy_pref_ram`` holds
 the ring pairs and grants lane reads per bank after the router's write.
 

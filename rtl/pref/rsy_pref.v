@@ -137,6 +137,8 @@ module rsy_pref (
   wire win_valid;
   wire win_any;
   wire [LW-1:0] win_index;
+  wire win_ready;
+  wire win_job;
   wire tag_avail;
   wire [RSY_TAG_W-1:0] tag_id;
   wire ar_open;
@@ -223,7 +225,7 @@ module rsy_pref (
 
   // the register is loaded only when empty, which keeps arready out of the grant path
   assign ar_open = !arvalid_q;
-  assign win_req = win_valid && win_any && gen_req[win_index];
+  assign win_req = win_valid && win_any && win_ready && !sched_slot_kill[win_job];
   assign grant = win_req && ar_open && !sched_ar_valid && tag_avail;
   assign drop = win_valid && !win_req;
   assign arb_take = grant || drop;
@@ -235,12 +237,15 @@ module rsy_pref (
     .arb_launch (arb_launch),
     .arb_take   (arb_take),
     .gen_req    (gen_req),
+    .gen_job    (gen_job),
     .gen_horizon(gen_horizon),
     .arb_base   (base_q),
     .arb_busy   (arb_busy),
     .win_valid  (win_valid),
     .win_any    (win_any),
-    .win_index  (win_index)
+    .win_index  (win_index),
+    .win_ready  (win_ready),
+    .win_job    (win_job)
   );
 
   rsy_pref_tags u_tags (
@@ -324,7 +329,7 @@ module rsy_pref (
         assign lane_done[lane] = gen_done[lane*JS+slot];
       end
 
-      assign add = grant && (gen_job[win_index] == slot);
+      assign add = grant && (win_job == slot);
       assign sub = rtn_land_valid && (rtn_land_job == slot);
       assign all_done = &lane_done;
 

@@ -4,12 +4,15 @@ module rsy_pref_arb (
   arb_launch,
   arb_take,
   gen_req,
+  gen_job,
   gen_horizon,
   arb_base,
   arb_busy,
   win_valid,
   win_any,
-  win_index
+  win_index,
+  win_ready,
+  win_job
 );
   `include "rsy_params.vh"
 
@@ -26,21 +29,34 @@ module rsy_pref_arb (
   input wire arb_launch;
   input wire arb_take;
   input wire [H-1:0] gen_req;
+  input wire [H-1:0] gen_job;
   input wire [H*TL_W-1:0] gen_horizon;
   input wire [TL_W-1:0] arb_base;
   output wire arb_busy;
   output reg win_valid;
   output reg win_any;
   output reg [LW-1:0] win_index;
+  output reg win_ready;
+  output reg win_job;
+
+  // the horizon difference is split at the key's sign bit: the low part is
+  // taken at the snapshot and the high part, with its borrow, in the key stage
+  localparam LOW_W = KW - 1;
+  localparam HIGH_W = TL_W - LOW_W;
 
   reg delta_valid_q;
   reg [H-1:0] delta_req_q;
-  reg [H*TL_W-1:0] leaf_delta_q;
+  reg [H*LOW_W-1:0] low_delta_q;
+  reg [H-1:0] low_borrow_q;
+  reg [H*HIGH_W-1:0] horizon_high_q;
+  reg [HIGH_W-1:0] base_high_q;
   reg key_valid_q;
   reg [H-1:0] leaf_req_q;
   reg [H*KW-1:0] leaf_key_q;
 
-  wire [H*TL_W-1:0] leaf_delta;
+  wire [H*LOW_W-1:0] low_delta;
+  wire [H-1:0] low_borrow;
+  wire [H*HIGH_W-1:0] horizon_high;
   wire [H*LW-1:0] leaf_index;
   wire [H*KW-1:0] leaf_key;
   wire [STAGES:0] stage_busy;
@@ -49,13 +65,22 @@ module rsy_pref_arb (
   genvar lane;
   generate
     for (lane = 0; lane < H; lane = lane + 1) begin : g_key
+      wire [TL_W-1:0] horizon;
+      wire [LOW_W:0] low_diff;
+      wire [HIGH_W-1:0] high_diff;
       wire [TL_W-1:0] delta;
       wire high_zero;
       wire high_ones;
       wire [KW-1:0] clipped;
 
-      assign leaf_delta[lane*TL_W+:TL_W] = gen_horizon[lane*TL_W+:TL_W] - arb_base;
-      assign delta = leaf_delta_q[lane*TL_W+:TL_W];
+      assign horizon = gen_horizon[lane*TL_W+:TL_W];
+      assign low_diff = {1'b0, horizon[LOW_W-1:0]} - {1'b0, arb_base[LOW_W-1:0]};
+      assign low_delta[lane*LOW_W+:LOW_W] = low_diff[LOW_W-1:0];
+      assign low_borrow[lane] = low_diff[LOW_W];
+      assign horizon_high[lane*HIGH_W+:HIGH_W] = horizon[TL_W-1:LOW_W];
+      assign high_diff = horizon_high_q[lane*HIGH_W+:HIGH_W] - base_high_q -
+          {{(HIGH_W - 1) {1'b0}}, low_borrow_q[lane]};
+      assign delta = {high_diff, low_delta_q[lane*LOW_W+:LOW_W]};
       assign high_zero = (delta[TL_W-1:KW-1] == {(TL_W - KW + 1) {1'b0}});
       assign high_ones = (delta[TL_W-1:KW-1] == {(TL_W - KW + 1) {1'b1}});
       assign clipped = (high_zero || high_ones) ? delta[KW-1:0] :
@@ -70,15 +95,21 @@ module rsy_pref_arb (
     if (!rst_n) begin
       delta_valid_q <= 1'b0;
       delta_req_q <= {H{1'b0}};
-      leaf_delta_q <= {(H * TL_W) {1'b0}};
+      low_delta_q <= {(H * LOW_W) {1'b0}};
+      low_borrow_q <= {H{1'b0}};
+      horizon_high_q <= {(H * HIGH_W) {1'b0}};
+      base_high_q <= {HIGH_W{1'b0}};
       key_valid_q <= 1'b0;
       leaf_req_q <= {H{1'b0}};
       leaf_key_q <= {(H * KW) {1'b0}};
     end else begin
       delta_valid_q <= arb_launch;
       if (arb_launch) begin
-        delta_req_q  <= gen_req;
-        leaf_delta_q <= leaf_delta;
+        delta_req_q <= gen_req;
+        low_delta_q <= low_delta;
+        low_borrow_q <= low_borrow;
+        horizon_high_q <= horizon_high;
+        base_high_q <= arb_base[TL_W-1:LOW_W];
       end
       key_valid_q <= delta_valid_q;
       if (delta_valid_q) begin
@@ -97,13 +128,18 @@ module rsy_pref_arb (
       localparam N = H >> (2 * stage);
       localparam OUT = (N >= 4) ? N / 4 : 1;
 
+      // the last stage also carries each entry's request and job, taken
+      // now, so that the winner's leave the tree with its index
+      localparam XW = (stage == STAGES - 1) ? LW + 2 : LW;
+
       wire in_valid;
       wire [N-1:0] in_req;
       wire [N*KW-1:0] in_key;
       wire [N*LW-1:0] in_index;
+      wire [N*XW-1:0] min_index;
       wire [OUT-1:0] pick_req;
       wire [OUT*KW-1:0] pick_key;
-      wire [OUT*LW-1:0] pick_index;
+      wire [OUT*XW-1:0] pick_index;
 
       if (stage == 0) begin : g_first
         assign in_valid = key_valid_q;
@@ -117,15 +153,27 @@ module rsy_pref_arb (
         assign in_index = g_stage[stage-1].g_reg.out_index_q;
       end
 
+      if (stage == STAGES - 1) begin : g_state
+        genvar entry;
+        for (entry = 0; entry < N; entry = entry + 1) begin : g_entry
+          wire [LW-1:0] index;
+
+          assign index = in_index[entry*LW+:LW];
+          assign min_index[entry*XW+:XW] = {gen_req[index], gen_job[index], index};
+        end
+      end else begin : g_plain
+        assign min_index = in_index;
+      end
+
       rsy_pref_min #(
         .N  (N),
         .OUT(OUT),
         .KW (KW),
-        .IW (LW)
+        .IW (XW)
       ) u_min (
         .in_valid (in_req),
         .in_key   (in_key),
-        .in_index (in_index),
+        .in_index (min_index),
         .out_valid(pick_req),
         .out_key  (pick_key),
         .out_index(pick_index)
@@ -169,18 +217,40 @@ module rsy_pref_arb (
 
   assign arb_busy = (|stage_busy) || win_valid;
 
-  // the winner waits here until it is granted or dropped
+  // The winner waits here until it is granted or dropped. Its request and job
+  // are sampled a cycle early, which keeps the generators' state out of the
+  // grant. Without a grant a request falls only by a kill, which the grant
+  // still takes live, and the job then stays put.
+  wire last_valid;
+  wire [LW+1:0] last_pick;
+
+  assign last_valid = g_stage[STAGES-1].in_valid;
+  assign last_pick  = g_stage[STAGES-1].pick_index[LW+1:0];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       win_valid <= 1'b0;
       win_any   <= 1'b0;
       win_index <= {LW{1'b0}};
-    end else if (g_stage[STAGES-1].in_valid) begin
+    end else if (last_valid) begin
       win_valid <= 1'b1;
       win_any   <= g_stage[STAGES-1].pick_req[0];
-      win_index <= g_stage[STAGES-1].pick_index[LW-1:0];
+      win_index <= last_pick[LW-1:0];
     end else if (arb_take) begin
       win_valid <= 1'b0;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_ready <= 1'b0;
+      win_job   <= 1'b0;
+    end else if (last_valid) begin
+      win_ready <= last_pick[LW+1];
+      win_job   <= last_pick[LW];
+    end else begin
+      win_ready <= gen_req[win_index];
+      win_job   <= gen_job[win_index];
     end
   end
 
