@@ -167,50 +167,19 @@ module rsy_sched_formal (
   reg [QN-1:0] read_beat_q;
   reg [JS-1:0] done_seen_q;
   reg [JS-1:0] charged_q;
-  reg [QN*UW-1:0] quantum_q;
   reg turn_q;
   reg [JS-1:0] slot_valid_prev_q;
   reg ar_stall_q;
   reg [RSY_AXI_IDW-1:0] ar_id_prev_q;
   reg [AW-1:0] ar_addr_prev_q;
-  reg [1:0] since_q[0:QN*QN-1];
-  reg [7:0] wait_q[0:QN-1];
 
   wire ar_fire;
   wire [QW-1:0] ar_queue;
-  reg [QN-1:0] eligible;
-  reg [QN-1:0] disp_onehot;
-  reg bound_hit;
-  reg wait_over;
   integer q;
   integer p;
 
   assign ar_fire = sched_ar_valid && pref_sched_ar_ready;
   assign ar_queue = sched_ar_id[QW-1:0];
-
-  always @(*) begin
-    for (q = 0; q < QN; q = q + 1) begin
-      eligible[q] = cand_q_enable[q] && !cand_q_drain[q] && !cand_q_halt[q] &&
-                    !dut.q_desc_halt[q] && dut.q_held[q] && !dut.abort_pending_q[q] &&
-                    !cand_q_abort[q] && !dut.q_deficit[q*DW+DW-1] &&
-                    ((!dut.q_struct_ok[q] || !cand_q_quota_fits[q]) ||
-                     (cand_q_reserve_ok[q] &&
-                      ({1'b0, dut.q_nbins[q*NW+:NW]} <= {1'b0, cand_q_quantum[q*UW+:UW]})));
-      disp_onehot[q] = sched_disp_valid && (sched_disp_queue == q);
-    end
-    bound_hit = 1'b0;
-    wait_over = 1'b0;
-    for (q = 0; q < QN; q = q + 1) begin
-      for (p = 0; p < QN; p = p + 1) begin
-        if (p != q && disp_onehot[p] && eligible[q] && since_q[q*QN+p] != 2'd0) begin
-          bound_hit = 1'b1;
-        end
-      end
-      if (wait_q[q] > PROGRESS_CYCLES) begin
-        wait_over = 1'b1;
-      end
-    end
-  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -223,12 +192,6 @@ module rsy_sched_formal (
       ar_stall_q <= 1'b0;
       ar_id_prev_q <= {RSY_AXI_IDW{1'b0}};
       ar_addr_prev_q <= {AW{1'b0}};
-      for (q = 0; q < QN; q = q + 1) begin
-        wait_q[q] <= 8'd0;
-        for (p = 0; p < QN; p = p + 1) begin
-          since_q[q*QN+p] <= 2'd0;
-        end
-      end
     end else begin
       for (q = 0; q < QN; q = q + 1) begin
         if (ar_fire && ar_queue == q) begin
@@ -238,20 +201,6 @@ module rsy_sched_formal (
         end
         if (rtn_desc_valid && rtn_desc_queue == q) begin
           read_beat_q[q] <= !rtn_desc_last;
-        end
-
-        for (p = 0; p < QN; p = p + 1) begin
-          if (!eligible[q] || disp_onehot[q]) begin
-            since_q[q*QN+p] <= 2'd0;
-          end else if (disp_onehot[p] && since_q[q*QN+p] != 2'd3) begin
-            since_q[q*QN+p] <= since_q[q*QN+p] + 2'd1;
-          end
-        end
-
-        if (!eligible[q] || disp_onehot[q]) begin
-          wait_q[q] <= 8'd0;
-        end else if (!sched_slot_valid[turn_q] && wait_q[q] != 8'hff) begin
-          wait_q[q] <= wait_q[q] + 8'd1;
         end
       end
 
@@ -279,14 +228,9 @@ module rsy_sched_formal (
     end
   end
 
-  always @(posedge clk) begin
-    quantum_q <= cand_q_quantum;
-  end
-
   // environment: the router, register bank and job-slot users keep their protocols
   always @(*) begin
     if (started_q) begin
-      assume (cand_q_quantum == quantum_q);
       assume (!rtn_desc_valid || (read_open_q[rtn_desc_queue] &&
                                   (rtn_desc_last == (read_beat_q[rtn_desc_queue] == RSY_DESC_BEATS - 1))));
       assume ((cand_q_ring_reset & ~(~cand_q_enable & sched_q_idle)) == {QN{1'b0}});
@@ -296,47 +240,222 @@ module rsy_sched_formal (
   end
 
 `ifdef RSY_FORMAL_DRR
-  // scheduler proofs: short spectra, no aborts, resets, halts or read errors, and
-  // the ring registers, enable, drain and quanta held after reset
-  localparam SHORT_W = 10;
-  reg [QN-1:0] enable_q;
-  reg [QN-1:0] drain_q;
-  reg [QN*AW-1:0] base_q;
-  reg [QN*RSY_DSIZE_W-1:0] size_q;
-  reg [QN*RSY_DPTR_W-1:0] tail_q;
-  reg [QN*RSY_QUOTA_W-1:0] quota_q;
+  localparam PHI_MAX = 4 * QN - 1;
+
+  // queue q is eligible while every visit of q would take it
+  reg [QN*UW-1:0] quantum_prev_q;
+  reg [QN-1:0] eligible;
+  reg [QN-1:0] disp_onehot;
 
   always @(posedge clk) begin
-    enable_q <= cand_q_enable;
-    drain_q  <= cand_q_drain;
-    base_q   <= cand_q_desc_base;
-    size_q   <= cand_q_desc_size;
-    tail_q   <= cand_q_desc_tail;
-    quota_q  <= cand_q_quota;
+    quantum_prev_q <= cand_q_quantum;
   end
 
   always @(*) begin
     for (q = 0; q < QN; q = q + 1) begin
-      assume (cand_q_quantum[q*UW+SHORT_W+:UW-SHORT_W] == {(UW - SHORT_W) {1'b0}});
-    end
-    assume (rtn_desc_data[RSY_DW_NBINS*32+SHORT_W+:32-SHORT_W] == {(32 - SHORT_W) {1'b0}});
-    assume (rtn_desc_data[RSY_AXI_DW-1:RSY_DW_BEAM_DM*32] ==
-            {(RSY_AXI_DW - RSY_DW_BEAM_DM * 32) {1'b0}});
-    assume (lkp_charge_cycles[RSY_CHARGE_W-1:8] == {(RSY_CHARGE_W - 8) {1'b0}});
-    assume (cand_q_abort == {QN{1'b0}});
-    assume (cand_q_ring_reset == {QN{1'b0}});
-    assume (cand_q_halt == {QN{1'b0}});
-    assume (!rtn_desc_error);
-    if (started_q) begin
-      assume (cand_q_enable == enable_q);
-      assume (cand_q_drain == drain_q);
-      assume (cand_q_desc_base == base_q);
-      assume (cand_q_desc_size == size_q);
-      assume (cand_q_desc_tail == tail_q);
-      assume (cand_q_quota == quota_q);
+      eligible[q] = cand_q_enable[q] && !cand_q_drain[q] && !cand_q_halt[q] &&
+                    !dut.q_desc_halt[q] && dut.q_held[q] && !dut.abort_pending_q[q] &&
+                    !cand_q_abort[q] && !dut.q_deficit[q*DW+DW-1] &&
+                    (cand_q_quantum[q*UW+:UW] == quantum_prev_q[q*UW+:UW]) &&
+                    ((!dut.q_struct_ok[q] || !cand_q_quota_fits[q]) ||
+                     (cand_q_reserve_ok[q] &&
+                      ({1'b0, dut.q_nbins[q*NW+:NW]} <= {1'b0, cand_q_quantum[q*UW+:UW]})));
+      disp_onehot[q] = sched_disp_valid && (sched_disp_queue == q);
     end
   end
 
+  // dispatches of p since q became eligible, and free-slot cycles q waited
+  reg [1:0] since_q[0:QN*QN-1];
+  reg [7:0] wait_q[0:QN-1];
+  reg bound_hit;
+  reg wait_over;
+
+  always @(*) begin
+    bound_hit = 1'b0;
+    wait_over = 1'b0;
+    for (q = 0; q < QN; q = q + 1) begin
+      for (p = 0; p < QN; p = p + 1) begin
+        if (p != q && disp_onehot[p] && eligible[q] && since_q[q*QN+p] != 2'd0) begin
+          bound_hit = 1'b1;
+        end
+      end
+      if (wait_q[q] > PROGRESS_CYCLES) begin
+        wait_over = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (q = 0; q < QN; q = q + 1) begin
+        wait_q[q] <= 8'd0;
+        for (p = 0; p < QN; p = p + 1) begin
+          since_q[q*QN+p] <= 2'd0;
+        end
+      end
+    end else begin
+      for (q = 0; q < QN; q = q + 1) begin
+        for (p = 0; p < QN; p = p + 1) begin
+          if (!eligible[q] || disp_onehot[q]) begin
+            since_q[q*QN+p] <= 2'd0;
+          end else if (disp_onehot[p] && since_q[q*QN+p] != 2'd3) begin
+            since_q[q*QN+p] <= since_q[q*QN+p] + 2'd1;
+          end
+        end
+
+        if (!eligible[q] || disp_onehot[q]) begin
+          wait_q[q] <= 8'd0;
+        end else if (!sched_slot_valid[turn_q] && wait_q[q] != 8'hff) begin
+          wait_q[q] <= wait_q[q] + 8'd1;
+        end
+      end
+    end
+  end
+
+  // visit pipeline taps
+  wire v1_valid;
+  wire v2_valid;
+  wire d_valid;
+  wire [QW-1:0] visit_ptr;
+  wire [QW-1:0] v1_queue;
+  wire [QW-1:0] v2_queue;
+  wire [QW-1:0] d_queue;
+  wire [QN-1:0] v2_select;
+  wire [QN-1:0] d_select;
+  wire visit_open;
+  wire v2_take;
+  wire [QW-1:0] head;
+
+  assign v1_valid = dut.u_drr.v1_valid_q;
+  assign v2_valid = dut.u_drr.v2_valid_q;
+  assign d_valid = dut.u_drr.d_valid_q;
+  assign visit_ptr = dut.u_drr.visit_ptr_q;
+  assign v1_queue = dut.u_drr.v1_queue_q;
+  assign v2_queue = dut.u_drr.v2_queue_q;
+  assign d_queue = dut.u_drr.d_queue_q;
+  assign v2_select = dut.u_drr.v2_select_q;
+  assign d_select = dut.u_drr.d_select_q;
+  assign visit_open = dut.u_drr.visit_open;
+  assign v2_take = dut.u_drr.v2_take;
+
+  // oldest queue not yet passed by the visit order
+  assign head = d_valid ? d_queue : v2_valid ? v2_queue : v1_valid ? v1_queue : visit_ptr;
+
+  // a visit is fresh when its queue was eligible at every stage so far
+  reg fresh1_q;
+  reg fresh2_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fresh1_q <= 1'b0;
+      fresh2_q <= 1'b0;
+    end else begin
+      if (visit_open) begin
+        fresh1_q <= eligible[visit_ptr];
+      end
+      if (v1_valid) begin
+        fresh2_q <= fresh1_q && eligible[v1_queue];
+      end
+    end
+  end
+
+  // free-slot cycles that queue q can still wait, from the pipeline state
+  reg [7:0] phi[0:QN-1];
+  reg [QW-1:0] ahead;
+  reg region_ok;
+  reg [QW-1:0] rel_head;
+  reg [QW-1:0] rel_q;
+
+  always @(*) begin
+    for (q = 0; q < QN; q = q + 1) begin
+      if (d_valid) begin
+        ahead = q[QW-1:0] - d_queue;
+        phi[q] = (d_queue == q) ? 8'd0 : 8'd4 * ahead;
+      end else if (v2_valid) begin
+        ahead = q[QW-1:0] - v2_queue;
+        if (v2_queue == q) begin
+          phi[q] = fresh2_q ? 8'd1 : PHI_MAX - 1;
+        end else if (v1_queue == q && !fresh1_q) begin
+          phi[q] = PHI_MAX;
+        end else begin
+          phi[q] = 8'd4 * ahead + 8'd1;
+        end
+      end else if (v1_valid) begin
+        ahead = q[QW-1:0] - v1_queue;
+        if (v1_queue == q) begin
+          phi[q] = fresh1_q ? 8'd2 : PHI_MAX;
+        end else begin
+          phi[q] = 8'd4 * ahead + 8'd2;
+        end
+      end else begin
+        ahead = q[QW-1:0] - visit_ptr;
+        phi[q] = 8'd4 * ahead + 8'd3;
+      end
+    end
+
+    region_ok = 1'b1;
+    for (q = 0; q < QN; q = q + 1) begin
+      for (p = 0; p < QN; p = p + 1) begin
+        rel_head = head - p[QW-1:0] - 1'b1;
+        rel_q = q[QW-1:0] - p[QW-1:0] - 1'b1;
+        if (p != q && eligible[q] && since_q[q*QN+p] != 2'd0) begin
+          if (rel_head > rel_q) begin
+            region_ok = 1'b0;
+          end
+          if (v2_valid && v2_queue == q && !fresh2_q) begin
+            region_ok = 1'b0;
+          end
+          if (v1_valid && v1_queue == q && !fresh1_q) begin
+            region_ok = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // fetch taps
+  reg fetch_ok;
+  reg [2:0] inflight;
+
+  always @(*) begin
+    fetch_ok = 1'b1;
+    for (q = 0; q < QN; q = q + 1) begin
+      inflight = {2'd0, dut.u_fetch.select_valid_q && dut.u_fetch.select_queue_q == q} +
+                 {2'd0, dut.u_fetch.issue_valid_q && dut.u_fetch.issue_queue_q == q} +
+                 {2'd0, dut.u_fetch.ar_valid_q && dut.u_fetch.ar_queue_q == q} +
+                 {2'd0, read_open_q[q]};
+      if (inflight > 3'd1 || (inflight == 3'd1) != dut.q_outstanding[q]) begin
+        fetch_ok = 1'b0;
+      end
+      if (dut.q_held[q] && dut.q_outstanding[q]) begin
+        fetch_ok = 1'b0;
+      end
+      if (read_beat_q[q] && !read_open_q[q]) begin
+        fetch_ok = 1'b0;
+      end
+    end
+  end
+
+  // helper invariants, each proved with the properties
+  always @(*) begin
+    if (rst_n) begin
+      assert (fetch_ok);
+      assert (turn_q == dut.turn_q);
+      assert (!d_valid || (!v1_valid && !v2_valid && visit_ptr == d_queue + 1'b1 &&
+                           d_select == ({{(QN - 1) {1'b0}}, 1'b1} << d_queue) &&
+                           dut.slot_valid[dut.turn_q]));
+      assert (!v2_valid || (v1_valid && v1_queue == v2_queue + 1'b1 &&
+                            v2_select == ({{(QN - 1) {1'b0}}, 1'b1} << v2_queue)));
+      assert (!v1_valid || (visit_ptr == v1_queue + 1'b1 && !dut.slot_valid[dut.turn_q]));
+      assert (!(v2_valid && fresh2_q && eligible[v2_queue]) || v2_take);
+      assert (region_ok);
+      for (q = 0; q < QN; q = q + 1) begin
+        assert (!eligible[q] || ({1'b0, wait_q[q]} + {1'b0, phi[q]} <= PHI_MAX));
+      end
+    end
+  end
+
+  // wait bound and progress
   always @(*) begin
     if (rst_n) begin
       assert (!bound_hit);

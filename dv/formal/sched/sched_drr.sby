@@ -1,9 +1,9 @@
 [options]
-mode bmc
-depth 30
+mode prove
+depth 4
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
 read_slang --std 1800-2017 -D RSY_SMALL -D RSY_FORMAL_DRR -I . rsy_sched_fetch.v rsy_sched_drr.v rsy_sched.v rsy_sched_formal.sv --top rsy_sched_formal
