@@ -38,13 +38,36 @@ module rsy_sched_chk #(
   input logic [JS-1:0] sched_slot_valid,
   input logic [JS-1:0] sched_slot_abort,
   input logic [JS-1:0] sched_slot_fail,
-  input logic [JS-1:0] sched_slot_kill
+  input logic [JS-1:0] sched_slot_kill,
+  input logic [QN-1:0] q_outstanding,
+  input logic turn,
+  input logic [JS-1:0] slot_busy,
+  input logic visit_open,
+  input logic [QW-1:0] visit_ptr,
+  input logic v1_valid,
+  input logic [QW-1:0] v1_queue,
+  input logic v2_valid,
+  input logic [QW-1:0] v2_queue,
+  input logic [QN-1:0] v2_select,
+  input logic v2_take,
+  input logic d_valid,
+  input logic [QW-1:0] d_queue,
+  input logic [QN-1:0] d_select,
+  input logic fetch_select_valid,
+  input logic [QW-1:0] fetch_select_queue,
+  input logic fetch_issue_valid,
+  input logic [QW-1:0] fetch_issue_queue,
+  input logic fetch_ar_valid,
+  input logic [QW-1:0] fetch_ar_queue
 );
 
   localparam int PROGRESS_CYCLES = 4 * QN + 4;
+  localparam int REMAIN_MAX = 4 * QN - 1;
 
-  // eligible: ready at every visit and covered by one quantum
+  // eligible: ready at every visit and covered by one quantum. A quantum write
+  // restarts the wait, because a visit in flight may carry the old quantum.
   logic [QN-1:0] eligible;
+  logic [QN*UW-1:0] quantum_prev_q;
   logic [QN-1:0] disp_onehot;
   logic ar_fire;
 
@@ -57,12 +80,17 @@ module rsy_sched_chk #(
       eligible[q] = cand_q_enable[q] && !cand_q_drain[q] && !cand_q_halt[q] && !q_desc_halt[q] &&
                     q_held[q] && !abort_pending_q[q] && !cand_q_abort[q] &&
                     (invalid || cand_q_reserve_ok[q]) && !q_deficit[q*DW+DW-1] &&
+                    (cand_q_quantum[q*UW+:UW] == quantum_prev_q[q*UW+:UW]) &&
                     ({{(UW + 1 - NW) {1'b0}}, charge} <= {1'b0, cand_q_quantum[q*UW+:UW]});
       disp_onehot[q] = sched_disp_valid && (sched_disp_queue == q[QW-1:0]);
     end
   end
 
   assign ar_fire = sched_ar_valid && pref_sched_ar_ready;
+
+  always_ff @(posedge clk) begin
+    quantum_prev_q <= cand_q_quantum;
+  end
 
   // dispatches of each queue p since queue q last dispatched or became eligible
   logic [1:0] since [QN][QN];
@@ -72,6 +100,7 @@ module rsy_sched_chk #(
   logic turn_q;
   logic [JS-1:0] slot_valid_prev_q;
   logic [QN-1:0] read_open_q;
+  logic [QN-1:0] read_beat_q;
   logic [QN-1:0] read_error;
 
   always_comb begin
@@ -104,6 +133,7 @@ module rsy_sched_chk #(
       turn_q <= 1'b0;
       slot_valid_prev_q <= '0;
       read_open_q <= '0;
+      read_beat_q <= '0;
     end else begin
       for (int q = 0; q < QN; q++) begin
         for (int p = 0; p < QN; p++) begin
@@ -125,6 +155,9 @@ module rsy_sched_chk #(
         end else if (rtn_desc_valid && rtn_desc_last && rtn_desc_queue == q[QW-1:0]) begin
           read_open_q[q] <= 1'b0;
         end
+        if (rtn_desc_valid && rtn_desc_queue == q[QW-1:0]) begin
+          read_beat_q[q] <= !rtn_desc_last;
+        end
       end
 
       if (sched_disp_valid) begin
@@ -133,6 +166,131 @@ module rsy_sched_chk #(
       slot_valid_prev_q <= sched_slot_valid;
     end
   end
+
+  // invariants that carry the bound and progress proofs
+  logic [QW-1:0] head;
+  logic fresh1_q;
+  logic fresh2_q;
+  logic [7:0] remain [QN];
+  logic [QN-1:0] remain_over;
+  logic [QN-1:0] region_error;
+  logic [QN-1:0] fetch_error;
+
+  // oldest queue not yet passed by the visit order
+  assign head = d_valid ? d_queue : v2_valid ? v2_queue : v1_valid ? v1_queue : visit_ptr;
+
+  // a visit is fresh when its queue was eligible at every stage so far
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fresh1_q <= 1'b0;
+      fresh2_q <= 1'b0;
+    end else begin
+      if (visit_open) begin
+        fresh1_q <= eligible[visit_ptr];
+      end
+      if (v1_valid) begin
+        fresh2_q <= fresh1_q && eligible[v1_queue];
+      end
+    end
+  end
+
+  // free-slot cycles that queue q can still wait, from the visit pipeline
+  always_comb begin
+    for (int q = 0; q < QN; q++) begin
+      logic [QW-1:0] ahead;
+      if (d_valid) begin
+        ahead = q[QW-1:0] - d_queue;
+        remain[q] = (d_queue == q[QW-1:0]) ? 8'd0 : 8'd4 * ahead;
+      end else if (v2_valid) begin
+        ahead = q[QW-1:0] - v2_queue;
+        if (v2_queue == q[QW-1:0]) begin
+          remain[q] = fresh2_q ? 8'd1 : 8'(REMAIN_MAX - 1);
+        end else if (v1_queue == q[QW-1:0] && !fresh1_q) begin
+          remain[q] = 8'(REMAIN_MAX);
+        end else begin
+          remain[q] = 8'd4 * ahead + 8'd1;
+        end
+      end else if (v1_valid) begin
+        ahead = q[QW-1:0] - v1_queue;
+        if (v1_queue == q[QW-1:0]) begin
+          remain[q] = fresh1_q ? 8'd2 : 8'(REMAIN_MAX);
+        end else begin
+          remain[q] = 8'd4 * ahead + 8'd2;
+        end
+      end else begin
+        ahead = q[QW-1:0] - visit_ptr;
+        remain[q] = 8'd4 * ahead + 8'd3;
+      end
+      remain_over[q] = eligible[q] && ({1'b0, wait_cycles[q]} + {1'b0, remain[q]} > 9'(REMAIN_MAX));
+    end
+  end
+
+  // after p was dispatched while q waited, q lies between p and the visit order's head
+  always_comb begin
+    for (int q = 0; q < QN; q++) begin
+      region_error[q] = 1'b0;
+      for (int p = 0; p < QN; p++) begin
+        logic [QW-1:0] rel_head;
+        logic [QW-1:0] rel_q;
+        rel_head = head - p[QW-1:0] - 1'b1;
+        rel_q = q[QW-1:0] - p[QW-1:0] - 1'b1;
+        if (p != q && eligible[q] && since[q][p] != 2'd0 &&
+            (rel_head > rel_q || (v2_valid && v2_queue == q[QW-1:0] && !fresh2_q) ||
+             (v1_valid && v1_queue == q[QW-1:0] && !fresh1_q))) begin
+          region_error[q] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // a descriptor read is in exactly one place while the queue has one outstanding
+  always_comb begin
+    for (int q = 0; q < QN; q++) begin
+      int places;
+      places = int'(fetch_select_valid && fetch_select_queue == q[QW-1:0]) +
+               int'(fetch_issue_valid && fetch_issue_queue == q[QW-1:0]) +
+               int'(fetch_ar_valid && fetch_ar_queue == q[QW-1:0]) + int'(read_open_q[q]);
+      fetch_error[q] = places > 1 || (places == 1) != q_outstanding[q] ||
+                       (q_held[q] && q_outstanding[q]) || (read_beat_q[q] && !read_open_q[q]);
+    end
+  end
+
+  a_fetch_place :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_error == '0)
+  else $error("sched: descriptor read state disagrees with the fetch pipeline");
+
+  a_turn_model :
+  assert property (@(posedge clk) disable iff (!rst_n) turn == turn_q)
+  else $error("sched: slot turn differs from the dispatch count");
+
+  a_visit_dispatch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !d_valid || (!v1_valid && !v2_valid && visit_ptr == d_queue + 1'b1 &&
+                 d_select == QN'(1) << d_queue && slot_busy[turn]))
+  else $error("sched: dispatch stage out of step with the visit pipeline");
+
+  a_visit_stage2 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !v2_valid || (v1_valid && v1_queue == v2_queue + 1'b1 && v2_select == QN'(1) << v2_queue))
+  else $error("sched: visit stage 2 out of step with stage 1");
+
+  a_visit_stage1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !v1_valid || (visit_ptr == v1_queue + 1'b1 && !slot_busy[turn]))
+  else $error("sched: visit stage 1 out of step with the visit pointer");
+
+  a_visit_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(v2_valid && fresh2_q && eligible[v2_queue]) || v2_take)
+  else $error("sched: an eligible queue was passed at a fresh visit");
+
+  a_drr_region :
+  assert property (@(posedge clk) disable iff (!rst_n) region_error == '0)
+  else $error("sched: the visit order passed a waiting queue");
+
+  a_drr_remain :
+  assert property (@(posedge clk) disable iff (!rst_n) remain_over == '0)
+  else $error("sched: a queue's wait and remaining visits exceed %0d free-slot cycles", REMAIN_MAX);
 
   // scheduler bound and progress
   a_drr_bound :
@@ -232,5 +390,25 @@ bind rsy_sched rsy_sched_chk #(
   .sched_slot_valid   (sched_slot_valid),
   .sched_slot_abort   (sched_slot_abort),
   .sched_slot_fail    (sched_slot_fail),
-  .sched_slot_kill    (sched_slot_kill)
+  .sched_slot_kill    (sched_slot_kill),
+  .q_outstanding      (q_outstanding),
+  .turn               (turn_q),
+  .slot_busy          (slot_valid),
+  .visit_open         (u_drr.visit_open),
+  .visit_ptr          (u_drr.visit_ptr_q),
+  .v1_valid           (u_drr.v1_valid_q),
+  .v1_queue           (u_drr.v1_queue_q),
+  .v2_valid           (u_drr.v2_valid_q),
+  .v2_queue           (u_drr.v2_queue_q),
+  .v2_select          (u_drr.v2_select_q),
+  .v2_take            (u_drr.v2_take),
+  .d_valid            (u_drr.d_valid_q),
+  .d_queue            (u_drr.d_queue_q),
+  .d_select           (u_drr.d_select_q),
+  .fetch_select_valid (u_fetch.select_valid_q),
+  .fetch_select_queue (u_fetch.select_queue_q),
+  .fetch_issue_valid  (u_fetch.issue_valid_q),
+  .fetch_issue_queue  (u_fetch.issue_queue_q),
+  .fetch_ar_valid     (u_fetch.ar_valid_q),
+  .fetch_ar_queue     (u_fetch.ar_queue_q)
 );
