@@ -501,6 +501,36 @@ order. Jobs of different queues complete in datapath order. ``CAND_TAIL`` and
 below ``CAND_TAIL`` and every completion below ``DESC_HEAD``, and may reuse a
 descriptor slot as soon as ``DESC_HEAD`` has passed it.
 
+Candidate credit
+----------------
+
+The issue stage issues at most one bin per cycle and holds one of 64 credits
+for every bin it issues. The credit returns when the bin leaves the quota
+filter with no accepted record, or when the candidate writer takes the bin's
+records from the candidate FIFO. The writer takes at most one beat of records
+(four in the large build, two in the small) per cycle.
+
+While the issue stage holds a job with bins left to issue, every cycle in
+which it issues nothing is either a lane stall, counted by ``STALL_LANE``, or a
+credit stall, in which every lane is ready but no credit is left, counted by
+``STALL_CREDIT``. The charge of a job (completion word 7) is the number of
+credit stalls in which the bin held back is one of the job's bins. A job that
+ends with status OK or WRITE_ERROR is therefore charged exactly the credit
+stalls of its bins, an invalid descriptor is charged 0, and a job ended by
+READ_ERROR or ABORTED is charged at most the credit stalls of its bins.
+
+A job of ``nbins`` bins that accepts A records stalls, lane and credit stalls
+together, for at least
+
+.. code-block:: text
+
+   ceil((A - 64 * levels) / R) - nbins
+
+cycles between its first and its last issued bin, where R is the number of
+records per beat. When its last bin is issued, at most 63 earlier bins still
+hold a credit, so the writer has taken every record except those of at most
+64 bins, at most R records per cycle.
+
 Errors
 ======
 

@@ -179,6 +179,10 @@ package rsy_host_pkg;
     longint unsigned records_checked = 0;
     int unsigned verbose = 0;
     rsy_rand random;
+    // credit stalls of the issue stage, filled by the testbench from the counter event net
+    bit stalls_observed = 0;
+    int unsigned issue_stalls[bit [63:0]];
+    longint unsigned credit_stalls = 0;
 
     function new(virtual rsy_host_if vif, int unsigned seed);
       apb = new(vif);
@@ -219,6 +223,44 @@ package rsy_host_pkg;
       job.tag = random.next();
       return job;
     endfunction
+
+    // the charge is exactly the credit stalls of the job's bins, zero for an invalid
+    // descriptor, and at most those stalls for a job ended early
+    function void check_charge(rsy_job job, int unsigned status, int unsigned charge);
+      bit [63:0] key = {32'(job.queue), 32'(job.tag)};
+      string what = $sformatf("queue %0d job %0d (tag 0x%08h)", job.queue, job.pointer, job.tag);
+      if (job.check_charge && charge != job.expected_charge)
+        fail($sformatf("%0s: charge %0d, expected %0d", what, charge, job.expected_charge));
+      if (status == RSY_ST_INVALID) begin
+        if (charge != 0) fail($sformatf("%0s: invalid descriptor charged %0d cycles", what, charge));
+        return;
+      end
+      if (!stalls_observed) return;
+      if (!issue_stalls.exists(key)) begin
+        fail($sformatf("%0s: completed without passing the issue stage", what));
+        return;
+      end
+      if (status == RSY_ST_READ_ERROR || status == RSY_ST_ABORTED) begin
+        if (charge > issue_stalls[key])
+          fail($sformatf("%0s: charge %0d after a cut, only %0d credit stalls at issue", what,
+                         charge, issue_stalls[key]));
+      end else if (charge != issue_stalls[key]) begin
+        fail($sformatf("%0s: charge %0d, the issue stage stalled %0d cycles for credit", what,
+                       charge, issue_stalls[key]));
+      end
+      issue_stalls.delete(key);
+    endfunction
+
+    task check_stall_credit();
+      bit [31:0] low;
+      bit [31:0] high;
+      if (!stalls_observed) return;
+      apb.read_ok(RSY_REG_STALL_CREDIT_LO, low);
+      apb.read_ok(RSY_REG_STALL_CREDIT_HI, high);
+      if ({high, low} != credit_stalls)
+        fail($sformatf("STALL_CREDIT %0d, %0d credit stalls seen at issue", {high, low},
+                       credit_stalls));
+    endtask
 
     task idle(int unsigned cycles);
       repeat (cycles) @(posedge apb.vif.clk);
@@ -390,8 +432,9 @@ package rsy_host_pkg;
 
       model.completion_words(status, job.tag, state.cand_tail, records, dropped, 0, job_bins,
                              job.expected_charge, expected);
+      check_charge(job, status, job.completion[RSY_CW_CHARGE]);
       for (int i = 0; i < 16; i++) begin
-        if (i == RSY_CW_CHARGE && !job.check_charge) continue;
+        if (i == RSY_CW_CHARGE) continue;
         if (job.completion[i] != expected[i])
           fail($sformatf(
                "queue %0d job %0d (tag 0x%08h) completion word %0d is 0x%08h, expected 0x%08h",
@@ -550,6 +593,7 @@ package rsy_host_pkg;
           end
         end
       end
+      check_stall_credit();
     endtask
 
     // spectrum bursts the generators must issue for one job

@@ -1,6 +1,47 @@
 // abort at dispatch, counter carry, charge and interval quota tests, included by
 // rsy_queue_tests.svh
 
+// credit stalls of each job at the issue stage, which takes jobs in dispatch order
+
+typedef struct {
+  int unsigned queue;
+  bit [31:0] tag;
+  int unsigned stalls;
+} issue_job_t;
+
+issue_job_t issue_order[$];
+
+always @(posedge clk) begin
+  if (host == null) begin
+  end else if (in_reset) begin
+    issue_order.delete();
+    host.issue_stalls.delete();
+    host.credit_stalls = 0;
+  end else begin
+    host.stalls_observed = 1;
+    if (u_dut.sched_disp_valid === 1'b1) begin
+      issue_job_t entry;
+      entry.queue = u_dut.sched_disp_queue;
+      entry.tag = u_dut.sched_slot_tag[u_dut.sched_disp_slot*RSY_JTAG_W+:RSY_JTAG_W];
+      entry.stalls = 0;
+      issue_order.push_back(entry);
+    end
+    if (u_dut.lkp_count_stall_credit === 1'b1) begin
+      host.credit_stalls++;
+      if (issue_order.size() > 0) issue_order[0].stalls++;
+      else fail("credit stall counted with no job at the issue stage");
+    end
+    if (u_dut.lkp_term_valid === 1'b1 && u_dut.lkp_term_last === 1'b1) begin
+      if (issue_order.size() == 0) begin
+        fail("last item issued with no job dispatched");
+      end else begin
+        host.issue_stalls[{32'(issue_order[0].queue), issue_order[0].tag}] = issue_order[0].stalls;
+        void'(issue_order.pop_front());
+      end
+    end
+  end
+end
+
 // abort swept across the dispatch cycle
 
 localparam int unsigned SWEEP_REACH = 30;

@@ -282,6 +282,7 @@ function automatic void check_cut_job(rsy_job job, longint unsigned slot, int un
   end
   if (words[RSY_CW_DROP_INTERVAL] != 0)
     fail($sformatf("%0s: %0d per-interval drops", what, words[RSY_CW_DROP_INTERVAL]));
+  host.check_charge(job, status, words[RSY_CW_CHARGE]);
   for (int i = 8; i < 16; i++)
     if (words[i] != 0) fail($sformatf("%0s: completion word %0d is 0x%08h", what, i, words[i]));
 
@@ -381,6 +382,7 @@ function automatic void check_interval_job(rsy_job job, longint unsigned slot);
   for (int i = 8; i < 16; i++)
     if (words[i] != 0) fail($sformatf("%0s: completion word %0d is 0x%08h", what, i, words[i]));
   records = words[RSY_CW_RECORDS];
+  host.check_charge(job, RSY_ST_OK, words[RSY_CW_CHARGE]);
 
   foreach (job.candidates[c]) begin
     bit take = 0;
@@ -563,6 +565,7 @@ task automatic queue_final_checks();
       end
     end
   end
+  host.check_stall_credit();
 endtask
 
 // spectrum reads: exact for jobs that ran to the end, a subset of the pattern for cut jobs
