@@ -99,7 +99,8 @@ Checkers and proofs
 
 Every unit has a bound checker in ``dv/checkers/`` that the top-level and unit
 tests run. ``dv/formal/ring`` proves the ring-slot and read-beat invariants by
-k-induction on the small build's ring bookkeeping, tag table and router, and
-``dv/formal/sched`` proves the scheduler's safety properties, wait bound and
-progress unbounded, the last two in both builds. Each proof's README gives its
-sizes and depth.
+k-induction on the small build's ring bookkeeping, tag table and router. It
+also proves in both builds that the prefetch arbiter grants only a generator
+that requests. ``dv/formal/sched`` proves the scheduler's safety properties,
+wait bound and progress unbounded, the last two in both builds. Each proof's
+README gives its sizes and depth.

@@ -94,7 +94,12 @@ module rsy_pref_chk #(
   input logic [H*8-1:0] pref_ring_alloc,
   input logic [H*8-1:0] pref_ring_landed,
   input logic [H*3-1:0] pref_ring_rdptr,
-  input logic [H-1:0] lkp_ring_release
+  input logic [H-1:0] lkp_ring_release,
+  input logic grant,
+  input logic [H-1:0] gen_req,
+  input logic [H-1:0] gen_job,
+  input logic [LANE_W-1:0] win_index,
+  input logic win_job
 );
   logic [63:0] tag_busy_q;
   logic [BURST_BEATS-1:0] written_q[H][8];
@@ -152,6 +157,11 @@ module rsy_pref_chk #(
   a_desc_first :
   assert property (@(posedge clk) disable iff (!rst_n)
     sched_ar_valid && pref_sched_ar_ready |=> axi_arvalid && axi_arid == $past(sched_ar_id));
+
+  // the grant reads the winner's request and job a cycle old
+  a_grant_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    grant |-> gen_req[win_index] && gen_job[win_index] == win_job);
 
   // tags
   a_tag_free_on_alloc :
