@@ -49,6 +49,8 @@ module rsy_hbm
     int unsigned received;
     bit [1:0] resp;
     int region;
+    region_kind_t kind;
+    int unsigned queue;
     longint unsigned ready_cycle;
   } write_burst_t;
 
@@ -239,7 +241,13 @@ module rsy_hbm
     if ((first & 4095) + beats * BEAT_BYTES > 4096)
       fail($sformatf("hbm: write 0x%0h of %0d beats crosses 4 KB", address, beats));
 
+    // the region's kind and queue are copied, because a ring moved while the burst is open
+    // shifts the region list
     burst.region = memory.find_region(address, bytes);
+    if (burst.region >= 0) begin
+      burst.kind  = memory.regions[burst.region].kind;
+      burst.queue = memory.regions[burst.region].queue;
+    end
     if (check_regions) begin
       if (burst.region < 0)
         fail($sformatf(
@@ -284,7 +292,8 @@ module rsy_hbm
       longint unsigned beat_address = base + write_address[0].received * BEAT_BYTES;
       bit [63:0] line_strobes = '0;
       bit [511:0] line_data = '0;
-      int region = write_address[0].region;
+      bit mapped = write_address[0].region >= 0;
+      region_kind_t kind = write_address[0].kind;
       bit last_expected = (write_address[0].received + 1 == write_address[0].beats);
 
       if (beat.last != last_expected)
@@ -298,10 +307,10 @@ module rsy_hbm
       if (write_address[0].received == 0 && write_address[0].address > base)
         for (longint unsigned b = 0; b < write_address[0].address - base; b++)
         if (beat.strobes[b]) fail($sformatf("hbm: strobe below AWADDR 0x%0h", base + b));
-      if (region >= 0 && memory.regions[region].kind == REGION_DESC && !(&beat.strobes))
+      if (mapped && kind == REGION_DESC && !(&beat.strobes))
         fail($sformatf("hbm: completion beat at 0x%0h has strobes 0x%0h", beat_address, beat.strobes
              ));
-      if (region >= 0 && memory.regions[region].kind == REGION_CAND)
+      if (mapped && kind == REGION_CAND)
         for (int group = 0; group < BEAT_BYTES / RSY_REC_BYTES; group++)
         if (beat.strobes[group*RSY_REC_BYTES+:RSY_REC_BYTES] != '0
               && beat.strobes[group*RSY_REC_BYTES+:RSY_REC_BYTES] != '1)
@@ -459,9 +468,8 @@ module rsy_hbm
 
       // write response
       if (axi_bvalid && axi_bready === 1'b1) begin
-        if (responses[b_current].region >= 0
-            && memory.regions[responses[b_current].region].kind == REGION_DESC)
-          completion_responses[memory.regions[responses[b_current].region].queue]++;
+        if (responses[b_current].region >= 0 && responses[b_current].kind == REGION_DESC)
+          completion_responses[responses[b_current].queue]++;
         if (responses[b_current].resp != RSY_RESP_OKAY && responses[b_current].id < RSY_QUEUES)
           error_responses[responses[b_current].id]++;
         responses.delete(b_current);
