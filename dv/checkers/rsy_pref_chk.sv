@@ -192,10 +192,14 @@ module rsy_pref_chk #(
     rtn_land_valid |-> pref_ring_alloc[rtn_land_ring*8+rtn_land_slot] &&
         !pref_ring_landed[rtn_land_ring*8+rtn_land_slot]);
 
-  // a landing with missing beats is allowed only for a job that is being killed
-  a_land_complete :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rtn_land_valid && land_mask != full_mask |-> ##[0:3] sched_slot_kill[rtn_land_job]);
+  // a landing with missing beats is allowed only for a job that is being killed. The slot is
+  // fixed per property, because rtn_land_job changes in the cycles the kill is awaited.
+  for (genvar slot = 0; slot < 2; slot++) begin : g_land_slot
+    a_land_complete :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rtn_land_valid && rtn_land_job == slot && land_mask != full_mask
+          |-> ##[0:3] sched_slot_kill[slot]);
+  end
 
   for (genvar ring = 0; ring < H; ring++) begin : g_ring
     a_release_landed :
