@@ -264,6 +264,7 @@ module rsy_tb;
   `include "rsy_tests.svh"
   `include "rsy_queue_tests.svh"
   `include "rsy_mutant_tests.svh"
+  `include "rsy_random_tests.svh"
 
   initial begin
     rst_n = 1;
@@ -303,6 +304,7 @@ module rsy_tb;
         bit found;
         run_queue_test(test_name, found);
         if (!found) run_mutant_test(test_name, found);
+        if (!found) run_random_test(test_name, found);
         if (!found) fail($sformatf("unknown test '%0s'", test_name));
       end
     endcase
