@@ -4,6 +4,7 @@ include dv/unit/sched/sched.mk
 include dv/unit/datapath/datapath.mk
 include dv/unit/cand/cand.mk
 include dv/unit/pref/pref.mk
+include dv/regress/regress.mk
 
 UNIT_SUITES := sched datapath cand pref
 
@@ -24,7 +25,8 @@ MACRO_LIST = rtl/macros.f
 TB_LISTS = -f rtl/rsy_$(1).f -f rtl/macros.f $(REGS_SV) -f dv/tb.f
 
 REGS_SV := $(BUILD_DIR)/regs/rsy_regs_h_pkg.sv
-TEST_LIST := dv/tests/tests.list dv/tests/queue_tests.list dv/tests/mutant_tests.list
+TEST_LIST := dv/tests/tests.list dv/tests/queue_tests.list dv/tests/mutant_tests.list \
+  dv/tests/random_tests.list
 KNOWN_LIST := dv/tests/known_failures.list
 
 VERILATOR_LINT := verilator --lint-only --quiet -Wall --default-language 1364-2005 dv/lint/verilator.vlt
@@ -57,6 +59,7 @@ help:
 	@echo "make formal       every dv/formal/*/*.sby"
 	@echo "make mutants      every row of dv/mutants/mutants.tsv (MUTANT_IDS=m03 for one)"
 	@echo "                  the table is drawn once by $(PYTHON) dv/mutants/draw.py, which only adds rows"
+	@echo "make regress      SEEDS seeds per build of the random multi-queue test (SEEDS=$(SEEDS), JOBS=$(JOBS))"
 	@echo "make regs-sv      sw/rsy_regs.h as the package rsy_regs_h_pkg in $(REGS_SV)"
 	@echo "make clean        remove $(BUILD_DIR)/"
 	@echo "CI runs: make lint test elab"

@@ -17,9 +17,11 @@ coverage (``make coverage``). The testbench itself is described in
 (``dv/formal/``) carry their own descriptions and are not part of this plan.
 
 Tests run on fixed seeds in both builds. The single-queue tests are listed in
-``dv/tests/tests.list``, the multi-queue tests in ``dv/tests/queue_tests.list``
-and the tests written against planted faults in ``dv/tests/mutant_tests.list``.
-``make test`` and ``make coverage`` run all three lists.
+``dv/tests/tests.list``, the multi-queue tests in ``dv/tests/queue_tests.list``,
+the tests written against planted faults in ``dv/tests/mutant_tests.list`` and
+three seeds per build of the random test in ``dv/tests/random_tests.list``.
+``make test`` and ``make coverage`` run all four lists. Many more seeds of the
+random test run outside CI (see Random regression).
 
 Features and tests
 ==================
@@ -114,6 +116,165 @@ Features and tests
        drain (Queue controls)
      - ``ring_regs_busy``, ``ring_move_after_drain``, ``registers``
      - PSLVERR, registers unchanged, no stale dispatch
+   * - Every queue at once with random jobs, quotas, errors and queue controls
+       (all sections above)
+     - ``random_queues``
+     - Reference model and the rule bounds of Random regression
+
+Random regression
+=================
+
+``random_queues`` runs every queue of the build at once (8 in the large build,
+4 in the small) until each has posted its budget of jobs and every posted job
+has completed. Each queue has a host process of its own that waits a random
+time, then posts descriptors, serves its rings or takes a queue control
+action. All random choices come from the test's seed through the testbench's
+own generator, so a seed gives the same run in the simulator and in
+Verilator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Stimulus
+     - Range
+   * - Jobs per queue
+     - Uniform over half to one and a half times 12 (large) or 20 (small), or
+       ``+RANDOM_JOBS``
+   * - Spectrum length
+     - 1 to 8 beats (35%), 9 to 64 (40%), 65 to 192 (20%) and 256 to 768 (5%),
+       in units of 32 bins, so 32 to 24,576 bins
+   * - Spectrum contents
+     - Noise with a pulsar, uniform powers, ramps, and noise floored at 1
+   * - Threshold of each level
+     - 0, noise based at 0 to 8 standard deviations, uniform over 0 to 400 N,
+       the largest sum or ``0xffffff``. One job in ten has every level at 0
+   * - Window W
+     - 1 to 8
+   * - Rings and quotas, drawn again at every ring move
+     - ``DESC_SIZE`` 2 to 6, ``CAND_SIZE`` 6 to 14, ``QUANTUM`` 64 to 2,048 or
+       8,192 to 40,000, ``QUOTA_SPECTRUM`` 0, 1 to 48, up to half the ring,
+       the whole ring, or above the ring (every descriptor invalid)
+   * - Per-interval quota
+     - ``INTERVAL`` 0 or 64 to 4,096 cycles for the run, ``QUOTA_INTERVAL`` 0
+       or 1 to 64 per queue
+   * - Invalid descriptors
+     - 7% of jobs: spectrum address off 256 bytes, ``nbins`` not a multiple
+       of B, 0 or above the maximum, W of 0 or 9 to 15
+   * - Read errors
+     - 6% of jobs read SLVERR or DECERR on one random beat of their own
+       spectrum. 1% of descriptors answer their read with an error
+   * - Write errors
+     - One beat of a quarter of the candidate rings (within its first 256
+       records) answers writes with an error, on queues without a
+       per-interval quota. 1% of descriptor slots answer the completion write
+       with an error
+   * - Queue controls
+     - Disable and enable, drain, abort, ring move (mostly with nothing
+       posted), each about once in 170 host actions, at any time
+   * - Host service
+     - Every 4 to 300 cycles (70% of queues) or 4 to 3,000 cycles. Now and
+       then ``CAND_HEAD`` is held back for 1,000 to 30,000 cycles
+   * - Memory
+     - Read latency 200 to 450 cycles throughout. R stalls of 20 to 1,500
+       cycles, B latency of up to 1,500 cycles, and AR, AW and W ready rates
+       changed every 200 to 4,000 cycles
+
+A queue that halts (``HALT_DESC`` or ``HALT_COMPLETION``) is recovered by
+software's own sequence: disable, wait for ``IDLE``, settle the completions
+below ``DESC_HEAD`` and move both rings. Descriptors still posted at a ring
+move are discarded by the specification's rule for DESC register writes, and
+none of them may be dispatched later. Every other posted descriptor must
+complete exactly once, in ring order.
+
+The scoreboard checks each completion as follows. A job is aborted when it was
+dispatched no later than three cycles after the QCTRL write and its completion
+response came after the write. The three cycles allow for the write to reach
+the scheduler.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Rule
+   * - Status
+     - INVALID for an invalid descriptor. ABORTED for an aborted job, except
+       that a job whose completion write was issued before the abort reached
+       the scheduler may also keep its own status. READ_ERROR for a job with
+       an error beat, or ABORTED when it was aborted. Otherwise WRITE_ERROR
+       exactly when the job's records touch a ring beat that answers an error,
+       and OK otherwise
+   * - Completion words
+     - Done bit, tag, first record equal to the host's ``CAND_TAIL``, words 8
+       to 15 zero. The charge is at most the cycles from dispatch to the
+       completion write, and 0 for an invalid descriptor
+   * - Records
+     - Each record is a later candidate of the reference model than the one
+       before it, with every field equal. A record in a beat that answered an
+       error is not stored and is taken as the next candidate
+   * - Drops of a job that ran to the end
+     - Walking the model's candidates in order, a candidate is a per-spectrum
+       drop once the job has accepted ``QUOTA_SPECTRUM`` records, otherwise a
+       per-interval drop when it has no record. Both counts and the bins must
+       equal the completion record's. Without a per-interval quota no
+       candidate may be missing
+   * - Drops of a cut job (ABORTED or READ_ERROR)
+     - The same walk up to the last record. Past it, the reported drops may
+       add up to the candidates that left the peak units no later than four
+       cycles after the abort or the error mark (``rtn_fail_set``), all of the
+       kind the walk has reached. The record count has the same limit, and the
+       bins may not exceed ``nbins``
+   * - Lost completion
+     - The slot still holds the descriptor. The job's records, given by the
+       next completion's first record or by ``CAND_TAIL``, pass the record
+       check, and its drops widen the counter ranges below
+   * - Per-interval quota
+     - With one offset between the peak units and the filter (searched from -8
+       to 24 cycles), no interval accepts more than ``QUOTA_INTERVAL`` records
+       of a queue and every per-interval drop comes after the quota is used
+       up. A queue with a lost completion is left out of this check
+   * - Dispatch
+     - Only descriptors of the queue's current ring, each once and in ring
+       order, with ``nbins`` 0 for an invalid one. None while the latest QCTRL
+       write that had three cycles to arrive disables, drains or aborts the
+       queue, and none after a halt of the same ring
+   * - Drain and abort
+     - When ``DRAINED`` or ``ABORT_DONE`` is read, every dispatched job of the
+       queue has had its completion response and, for ABORT_DONE, no
+       descriptor read is outstanding. The queue writes nothing afterwards
+   * - Halts and interrupts
+     - The halt bits equal the non-stale descriptor read errors and the
+       completion write errors seen on the ring. ERROR is raised only after
+       one of them. A descriptor read requested up to three cycles after an
+       abort counts as stale
+   * - Counters at the end
+     - ``DESC_HEAD``, ``CAND_TAIL``, ``RECORDS`` and ``WRITE_ERRORS`` exact.
+       ``JOBS``, ``DROP_SPECTRUM``, ``DROP_INTERVAL`` and ``BINS`` within the
+       slack of lost completions. ``READ_ERRORS`` within the jobs that ended
+       READ_ERROR and those that had an error beat and ended ABORTED
+   * - Memory
+     - Every candidate ring holds the fill pattern outside settled records,
+       checked at each ring move and at the end. Spectrum bursts and the read
+       counters as in every test
+
+The wait bound of the specification is checked on every dispatch whose
+waiting time can be measured at the ports and nets. The window starts at the
+latest of the queue's previous dispatch, its last QCTRL or ``CAND_HEAD`` write,
+and the return of the descriptor that was dispatched. The window is used only
+when the job is invalid or the ring could reserve the quota at its start
+(counted from the completions and ``CAND_HEAD`` writes), the quantum covers
+the job, and no job of the queue has yet reported a charge, because a charge
+can leave the deficit negative. From 16 cycles after the start until the
+dispatch, no other queue may be dispatched twice. The 16 cycles cover the
+visit pipeline. The test fails when no window can be used. Progress of every
+queue is bounded by the cycle watchdog (4,000,000 cycles, or ``+CYCLES``) and
+by a limit of 300,000 cycles on every wait for a status bit.
+
+``make regress SEEDS=N JOBS=J`` runs N seeds per build, starting at seed 1000
+(``SEED_BASE``), J at a time. It prints a line per run and ends with one
+summary line that counts the runs of each build. It fails when a run fails that is not listed in
+``dv/tests/known_failures.list``, which can name one seed with ``seed=N``.
 
 Cover points
 ============

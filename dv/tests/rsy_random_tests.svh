@@ -85,6 +85,27 @@ longint unsigned rq_last_aw[QUEUES];
 int unsigned rq_last_pointer[QUEUES];
 longint unsigned rq_charged_from[QUEUES];
 rnd_event_t rq_halt_log[QUEUES][$];
+int unsigned rq_interval_quota[QUEUES];
+bit rq_interval_unknown[QUEUES];
+longint unsigned rnd_interval_written;
+int unsigned rnd_interval;
+
+// candidates of interval-quota queues as they left the peak units, and the filter's verdict on
+// each candidate of a job, found from its records and drops
+typedef enum byte {
+  VERDICT_ACCEPTED,
+  VERDICT_SPECTRUM,
+  VERDICT_INTERVAL,
+  VERDICT_NONE
+} rnd_verdict_t;
+
+typedef struct {
+  longint unsigned cycle;
+  int index;
+} rnd_hit_t;
+
+rnd_hit_t rnd_hits[$];
+rnd_verdict_t rnd_verdicts[int unsigned][$];
 int unsigned rq_quantum_log[QUEUES][$];
 int unsigned rq_cand_size_log[QUEUES][$];
 
@@ -172,10 +193,13 @@ always @(posedge clk) begin
     if (u_dut.peak_valid[0] === 1'b1 && u_dut.peak_nodata[0] === 1'b0
         && rnd_occupant[u_dut.peak_slot[0]] >= 0) begin
       automatic int index = rnd_occupant[u_dut.peak_slot[0]];
-      for (int level = 0; level < LEVELS; level++)
+      for (int level = 0; level < LEVELS; level++) begin
         if (u_dut.peak_hit[level] === 1'b1
             && (rdisp[index].cut == 0 || cycles <= rdisp[index].cut + CUT_REACH))
           rdisp[index].hits++;
+        if (u_dut.peak_hit[level] === 1'b1 && rq_interval_on[rdisp[index].queue])
+          rnd_hits.push_back('{cycles, index});
+      end
     end
 
     // descriptor reads at the port
@@ -491,16 +515,20 @@ function automatic void rnd_check_records(rsy_job job, string what, int unsigned
   if (matched.size() != records) return;
 
   // every candidate up to the last record passed the filter
+  rnd_verdicts[job.tag] = {};
   for (int c = 0; c < next; c++) begin
     if (m < matched.size() && matched[m] == c) begin
       if (accepted >= job.quota)
         fail($sformatf("%0s candidate %0d accepted past the quota of %0d", what, c, job.quota));
       accepted++;
       m++;
+      rnd_verdicts[job.tag].push_back(VERDICT_ACCEPTED);
     end else if (accepted >= job.quota) begin
       spectrum_drops++;
+      rnd_verdicts[job.tag].push_back(VERDICT_SPECTRUM);
     end else begin
       interval_drops++;
+      rnd_verdicts[job.tag].push_back(VERDICT_INTERVAL);
     end
   end
   if (interval_drops > 0 && !interval)
@@ -512,6 +540,8 @@ function automatic void rnd_check_records(rsy_job job, string what, int unsigned
   if (!cut) begin
     if (accepted >= job.quota) spectrum_drops += tail;
     else interval_drops += tail;
+    repeat (tail)
+      rnd_verdicts[job.tag].push_back(accepted >= job.quota ? VERDICT_SPECTRUM : VERDICT_INTERVAL);
     if (!interval && accepted < job.quota && tail > 0)
       fail($sformatf("%0s: %0d records, the model gives %0d", what, records,
                      records + tail));
@@ -524,7 +554,14 @@ function automatic void rnd_check_records(rsy_job job, string what, int unsigned
       fail($sformatf("%0s: %0d records, but only %0d candidates left the peak units before the cut",
                      what, records, reach));
     if (limit > tail) limit = tail;
+    if (!compare_drops && interval) rq_interval_unknown[job.queue] = 1;
     if (compare_drops) begin
+      int unsigned passed = accepted >= job.quota ? drop_spectrum - spectrum_drops
+                                                  : drop_interval - interval_drops;
+      for (int unsigned c = 0; c < tail; c++)
+        rnd_verdicts[job.tag].push_back(c >= passed ? VERDICT_NONE
+                                        : accepted >= job.quota ? VERDICT_SPECTRUM
+                                        : VERDICT_INTERVAL);
       if (accepted >= job.quota) begin
         if (drop_interval != interval_drops || drop_spectrum < spectrum_drops
             || drop_spectrum > spectrum_drops + limit)
@@ -1061,6 +1098,55 @@ function automatic void rnd_check_wait_bound();
   end
 endfunction
 
+// With the filter a fixed number of cycles behind the peak units, every interval of a queue
+// accepts at most QUOTA_INTERVAL records and drops by that quota only once it is used up. The
+// offset is searched as in quota_interval.
+function automatic void rnd_check_intervals();
+  for (int unsigned queue = 0; queue < QUEUES; queue++) begin
+    int found = -1000;
+    if (!rq_interval_on[queue]) continue;
+    if (rq_interval_unknown[queue]) begin
+      rnd_count("interval check left out after a lost completion");
+      continue;
+    end
+    for (int delta = -8; delta <= 24 && found == -1000; delta++) begin
+      bit holds = 1;
+      longint window = -1;
+      int unsigned count = 0;
+      int unsigned position[int];
+      foreach (rnd_hits[i]) begin
+        int index = rnd_hits[i].index;
+        int unsigned id = rdisp[index].id;
+        rnd_verdict_t verdict = VERDICT_NONE;
+        longint slot_window;
+        if (rdisp[index].queue != queue) continue;
+        if (!position.exists(index)) position[index] = 0;
+        if (rnd_verdicts.exists(id) && position[index] < rnd_verdicts[id].size())
+          verdict = rnd_verdicts[id][position[index]];
+        position[index]++;
+        slot_window = (longint'(rnd_hits[i].cycle) + delta - longint'(rnd_interval_written))
+            / longint'(rnd_interval);
+        if (slot_window != window) begin
+          window = slot_window;
+          count = 0;
+        end
+        if (verdict == VERDICT_ACCEPTED) begin
+          if (count >= rq_interval_quota[queue]) holds = 0;
+          count++;
+        end else if (verdict == VERDICT_INTERVAL && count < rq_interval_quota[queue]) begin
+          holds = 0;
+        end
+        if (!holds) break;
+      end
+      if (holds) found = delta;
+    end
+    if (found == -1000)
+      fail($sformatf("queue %0d: no filter offset makes every interval of %0d cycles keep its quota of %0d and drop only past it",
+                     queue, rnd_interval, rq_interval_quota[queue]));
+    else rnd_count("interval quota checked");
+  end
+endfunction
+
 task automatic rnd_final_checks();
   bit [31:0] value;
   foreach (host.queues[q]) begin
@@ -1133,9 +1219,13 @@ task automatic test_random_queues();
   foreach (rq_epoch[q]) begin
     int unsigned quota = rnd.percent(40) ? rnd.range(1, 64) : 0;
     rq_interval_on[q] = interval != 0 && quota != 0;
+    rq_interval_quota[q] = quota;
+    rq_interval_unknown[q] = 0;
     if (quota != 0) host.apb.write_ok(queue_register(q, RSY_QR_QUOTA_INTERVAL), quota);
   end
   if (interval != 0) host.apb.write_ok(RSY_REG_INTERVAL, interval);
+  rnd_interval_written = cycles;
+  rnd_interval = interval;
 
   foreach (rq_epoch[q]) begin
     rnd_setup_rings(q);
@@ -1159,6 +1249,7 @@ task automatic test_random_queues();
   rnd_final_checks();
   rnd_check_dispatch_rules();
   rnd_check_wait_bound();
+  rnd_check_intervals();
   check_spectrum_reads();
   check_read_counters();
   require(host.jobs_checked > 0, "no job was checked");
@@ -1168,6 +1259,15 @@ task automatic test_random_queues();
   $display("%0s: status OK %0d, INVALID %0d, READ_ERROR %0d, WRITE_ERROR %0d, ABORTED %0d, lost %0d",
            test_name, rs_status[0], rs_status[1], rs_status[2], rs_status[3], rs_status[4],
            rs_status[7]);
+  begin
+    longint unsigned drops[2] = '{0, 0};
+    foreach (rt_drop_spectrum[q]) begin
+      drops[0] += rt_drop_spectrum[q];
+      drops[1] += rt_drop_interval[q];
+    end
+    $display("%0s: %0d records dropped per spectrum and %0d per interval, %0d cut jobs", test_name,
+             drops[0], drops[1], cut_jobs.size());
+  end
   foreach (rs_events[name]) $display("%0s: %0s %0d", test_name, name, rs_events[name]);
   $display("%0s: wait bound checked on %0d dispatches, %0d not in a checkable window", test_name,
            rs_windows, rs_skipped_windows);
