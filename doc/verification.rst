@@ -207,8 +207,10 @@ the scheduler.
        and OK otherwise
    * - Completion words
      - Done bit, tag, first record equal to the host's ``CAND_TAIL``, words 8
-       to 15 zero. The charge is at most the cycles from dispatch to the
-       completion write, and 0 for an invalid descriptor
+       to 15 zero. The charge is checked by the host model's rule (exactly
+       the credit stalls of the job's bins at issue, at most those for a cut
+       job, 0 for an invalid descriptor) and is at most the cycles from
+       dispatch to the completion write
    * - Records
      - Each record is a later candidate of the reference model than the one
        before it, with every field equal. A record in a beat that answered an
