@@ -16,7 +16,7 @@ libs="$*"
 command -v gatesyn >/dev/null || { echo "synth: gatesyn is not on PATH" >&2; exit 1; }
 mkdir -p "$out_dir"
 log=$out_dir/synth.log
-rm -f "$out_dir/timing.txt" "$out_dir/summary.txt" "$out_dir/run_record.txt"
+rm -rf "$out_dir/timing.txt" "$out_dir/summary.txt" "$out_dir/run_record.txt" "$out_dir/stages"
 
 status=0
 gatesyn --run-record "$out_dir/run_record.txt" tools/synth.tcl "$out_dir" rsy_top "$sdc" "$threads" "$libs" "$file_list" \

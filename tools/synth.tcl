@@ -55,7 +55,8 @@ set_reset_inputs rst_n
 set_design_rules -same_polarity
 link_design $top
 read_sdc $sdc
-synthesize
+# stage files guide the equivalence check through the rewrites
+synthesize -stages $out_dir/stages
 
 write_netlist $out_dir/$top.v
 

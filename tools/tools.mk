@@ -9,3 +9,8 @@ SIM_RANDOM_INIT = --two-state=random:{seed} --two-state-module rsy_top
 
 ELAB = tools/elab.sh
 SYNTH = tools/synth.sh
+
+# gate-level simulation: the kit's cell models without their timing
+GATE_SIM = $(SIM_TOOL) sim -nospecify --timescale 1ps/1ps --top $(1) --seed $(2)
+
+EQCHECK = tools/eqcheck.sh
