@@ -5,6 +5,7 @@ include dv/unit/datapath/datapath.mk
 include dv/unit/cand/cand.mk
 include dv/unit/pref/pref.mk
 include dv/regress/regress.mk
+include dv/gate/gate.mk
 
 UNIT_SUITES := sched datapath cand pref
 

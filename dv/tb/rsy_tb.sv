@@ -218,6 +218,8 @@ module rsy_tb;
   longint unsigned slot_bins[2];
   job_timing_t timings[$];
 
+  // a netlist keeps none of these nets, so its runs time no jobs
+`ifndef RSY_NETLIST
   always @(posedge clk) begin
     if (!in_reset) begin
       if (u_dut.sched_disp_valid === 1'b1) begin
@@ -243,6 +245,7 @@ module rsy_tb;
       end
     end
   end
+`endif
 
   // state for a hang report
   function automatic void report_state();
@@ -262,9 +265,11 @@ module rsy_tb;
   endfunction
 
   `include "rsy_tests.svh"
+`ifndef RSY_NETLIST
   `include "rsy_queue_tests.svh"
   `include "rsy_mutant_tests.svh"
   `include "rsy_random_tests.svh"
+`endif
 
   initial begin
     rst_n = 1;
@@ -276,7 +281,9 @@ module rsy_tb;
     host = new(host_if, seed);
     host.verbose = plusarg_int("VERBOSE", 0);
     gen = new(seed);
+`ifndef RSY_NETLIST
     if (test_name == "random_init") check_random_start();
+`endif
 
     // a falling edge well before the first clock edge, so registers with an asynchronous reset
     // are cleared even when the simulator starts rst_n at 0
@@ -292,19 +299,23 @@ module rsy_tb;
       "low_bins": test_low_bins();
       "plateau_edges": test_plateau_edges();
       "smallest": test_smallest();
+`ifndef RSY_NETLIST
       "back_to_back_w": test_back_to_back_w();
+      "random_init": test_random_init();
+`endif
       "all_levels": test_all_levels();
       "quota_then_ordinary": test_quota_then_ordinary();
       "reset_mid_traffic": test_reset_mid_traffic();
-      "random_init": test_random_init();
       "throughput": test_throughput(1);
       "throughput_b2b": test_throughput(2);
       "registers": test_registers();
       default: begin
         bit found;
+`ifndef RSY_NETLIST
         run_queue_test(test_name, found);
         if (!found) run_mutant_test(test_name, found);
         if (!found) run_random_test(test_name, found);
+`endif
         if (!found) fail($sformatf("unknown test '%0s'", test_name));
       end
     endcase

@@ -358,6 +358,7 @@ task automatic test_smallest();
   closing_checks();
 endtask
 
+`ifndef RSY_NETLIST
 // window changes between back-to-back jobs, with issue stalls at the boundary
 task automatic test_back_to_back_w();
   int unsigned windows[8] = '{8, 1, 1, 8, 8, 1, 3, 8};
@@ -456,6 +457,7 @@ task automatic test_back_to_back_w();
   require(credit_boundary_cycles > 0, "issue never waited for credit at a job boundary");
   closing_checks();
 endtask
+`endif
 
 // every level fires on the same bins
 task automatic test_all_levels();
@@ -597,6 +599,7 @@ task automatic test_reset_mid_traffic();
   closing_checks();
 endtask
 
+`ifndef RSY_NETLIST
 // random initial state, checked before reset
 task automatic check_random_start();
   bit applied = 0;
@@ -628,6 +631,7 @@ task automatic test_random_init();
   run_jobs();
   closing_checks();
 endtask
+`endif
 
 // bins per cycle on 2^20-bin spectra at full memory latency
 task automatic test_throughput(int unsigned jobs);

@@ -1,0 +1,47 @@
+# netlist checks of one build, included by the Makefile
+
+BUILD ?= large
+GATE_SYNTH_DIR = $(BUILD_DIR)/$(if $(filter small,$(BUILD)),synth-small,synth)
+NETLIST ?= $(GATE_SYNTH_DIR)/rsy_top.v
+EQ_STAGES ?= $(GATE_SYNTH_DIR)/stages
+EQ_THREADS ?= 2
+EQ_BUDGET ?= 3600
+GATE_TEST ?= all_sums
+GATE_SEED ?= 1
+GATE_OUT = $(BUILD_DIR)/gate/$(BUILD)
+
+GATE_CELL_DIR = $(PLATFORM_DIR)/verilog/stdcell
+GATE_CELL_GROUPS := AO INVBUF OA SEQ SIMPLE
+GATE_CELLS = $(foreach group,$(GATE_CELL_GROUPS),$(wildcard $(GATE_CELL_DIR)/asap7sc7p5t_$(group)_$(ASAP7_VT)_*.v)) \
+  $(wildcard $(GATE_CELL_DIR)/empty.v)
+GATE_FILES = -f dv/gate/$(BUILD).f $(GATE_CELLS) $(NETLIST)
+
+.PHONY: gate-inputs eqcheck gate-test gate-reset
+
+gate-inputs: tool-check
+	@case "$(BUILD)" in large | small) ;; *) echo "BUILD must be large or small" >&2; exit 1 ;; esac
+	@test -f "$(NETLIST)" || { echo "missing netlist $(NETLIST): run make synth or synth-small, or set NETLIST" >&2; exit 1; }
+	@test $(words $(GATE_CELLS)) -eq 6 || { echo "cell models missing from $(GATE_CELL_DIR)" >&2; exit 1; }
+	@for model in $$(cat $(MACRO_LIST)); do test -f $$model || { echo "missing macro model $$model" >&2; exit 1; }; done
+
+eqcheck: gate-inputs
+	$(EQCHECK) $(BUILD_DIR)/eqcheck/$(BUILD) $(call DESIGN_LIST,$(BUILD)) $(NETLIST) $(EQ_STAGES) \
+	  $(EQ_THREADS) $(EQ_BUDGET) $(SYNTH_LIBS)
+
+gate-test: gate-inputs regs-sv
+	@mkdir -p $(GATE_OUT); log=$(GATE_OUT)/$(GATE_TEST).log; status=0; \
+	timeout $(TEST_TIMEOUT) $(call GATE_SIM,rsy_tb,$(GATE_SEED)) $(GATE_FILES) $(REGS_SV) -f dv/gate/tb.f \
+	  +TEST=$(GATE_TEST) +SEED=$(GATE_SEED) +OUTDIR=$(GATE_OUT)/out >$$log 2>&1 || status=$$?; \
+	if [ $$status -ne 0 ] || ! grep -q '^TEST $(GATE_TEST) PASS' $$log; then \
+	  tail -20 $$log >&2; echo "gate-test: $(GATE_TEST) on $(NETLIST) FAIL (exit $$status), see $$log" >&2; exit 1; \
+	fi; \
+	grep -E '^$(GATE_TEST): ' $$log || true; \
+	echo "gate-test: $(GATE_TEST) on $(NETLIST) PASS"
+
+gate-reset: gate-inputs
+	@mkdir -p $(GATE_OUT); log=$(GATE_OUT)/reset.log; status=0; \
+	timeout $(TEST_TIMEOUT) $(call GATE_SIM,rsy_reset_tb,1) $(GATE_FILES) dv/gate/rsy_reset_tb.sv >$$log 2>&1 || status=$$?; \
+	if [ $$status -ne 0 ] || ! grep -q '^TEST reset_from_x PASS' $$log; then \
+	  tail -20 $$log >&2; echo "gate-reset: $(NETLIST) FAIL (exit $$status), see $$log" >&2; exit 1; \
+	fi; \
+	echo "gate-reset: $(NETLIST) $$(grep -o 'PASS.*' $$log)"

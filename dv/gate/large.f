@@ -1,0 +1,3 @@
++define+RSY_LARGE
++incdir+rtl/include
+-f rtl/macros.f

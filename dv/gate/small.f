@@ -1,0 +1,3 @@
++define+RSY_SMALL
++incdir+rtl/include
+-f rtl/macros.f
