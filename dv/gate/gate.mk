@@ -6,7 +6,7 @@ NETLIST ?= $(GATE_SYNTH_DIR)/rsy_top.v
 EQ_STAGES ?= $(GATE_SYNTH_DIR)/stages
 EQ_THREADS ?= 2
 EQ_BUDGET ?= 3600
-GATE_TEST ?= all_sums
+GATE_TESTS ?= all_sums random_spectra
 GATE_SEED ?= 1
 GATE_OUT = $(BUILD_DIR)/gate/$(BUILD)
 
@@ -29,14 +29,18 @@ eqcheck: gate-inputs
 	  $(EQ_THREADS) $(EQ_BUDGET) $(SYNTH_LIBS)
 
 gate-test: gate-inputs regs-sv
-	@mkdir -p $(GATE_OUT); log=$(GATE_OUT)/$(GATE_TEST).log; status=0; \
-	timeout $(TEST_TIMEOUT) $(call GATE_SIM,rsy_tb,$(GATE_SEED)) $(GATE_FILES) $(REGS_SV) -f dv/gate/tb.f \
-	  +TEST=$(GATE_TEST) +SEED=$(GATE_SEED) +OUTDIR=$(GATE_OUT)/out >$$log 2>&1 || status=$$?; \
-	if [ $$status -ne 0 ] || ! grep -q '^TEST $(GATE_TEST) PASS' $$log; then \
-	  tail -20 $$log >&2; echo "gate-test: $(GATE_TEST) on $(NETLIST) FAIL (exit $$status), see $$log" >&2; exit 1; \
-	fi; \
-	grep -E '^$(GATE_TEST): ' $$log || true; \
-	echo "gate-test: $(GATE_TEST) on $(NETLIST) PASS"
+	@mkdir -p $(GATE_OUT); failed=0; \
+	for test in $(GATE_TESTS); do \
+	  log=$(GATE_OUT)/$$test.log; status=0; \
+	  timeout $(TEST_TIMEOUT) $(call GATE_SIM,rsy_tb,$(GATE_SEED)) $(GATE_FILES) $(REGS_SV) -f dv/gate/tb.f \
+	    +TEST=$$test +SEED=$(GATE_SEED) +OUTDIR=$(GATE_OUT)/out >$$log 2>&1 || status=$$?; \
+	  if [ $$status -eq 0 ] && grep -q "^TEST $$test PASS" $$log; then \
+	    grep -E "^$$test: " $$log || true; echo "gate-test: $$test on $(NETLIST) PASS"; \
+	  else \
+	    tail -20 $$log >&2; echo "gate-test: $$test on $(NETLIST) FAIL (exit $$status), see $$log" >&2; failed=1; \
+	  fi; \
+	done; \
+	exit $$failed
 
 gate-reset: gate-inputs
 	@mkdir -p $(GATE_OUT); log=$(GATE_OUT)/reset.log; status=0; \
