@@ -73,13 +73,26 @@ Features and tests
    * - Register map, access types, PSLVERR, counters, interrupts (Registers)
      - ``registers``, ``header_map``
      - Host model, ``sw/rsy_regs.h`` compared through APB
+   * - 64-bit counters read LO then HI across a carry into the HI half
+       (Registers)
+     - ``counter_carry``
+     - ``BINS`` and ``READ_BEATS`` preset near 2^32 and compared with the host's
+       and the memory's counts. ``BUSY`` read while the carry falls between
+       the LO and the HI read, which the test must reach
+   * - Charge of every job, exact against the credit stalls of its bins, and
+       the lower bound on stalls of a job that accepts many records
+       (Candidate credit)
+     - Every test, ``charge_bound``
+     - Scoreboard against ``lkp_count_stall_credit`` and ``STALL_CREDIT``.
+       In ``charge_bound`` each job runs alone, so the charge must equal the
+       rise of ``STALL_CREDIT`` and the bound is checked with ``STALL_LANE``
    * - DRR shares within 0.02 and the wait bound (Queues and scheduling)
      - ``fairness_weights``, ``fairness_mixed``
      - Shares over 64 dispatched spectra
    * - Blocked queues keep their deficit, empty queues keep a negative
        deficit, the deficit saturates, credit stalls are charged to the queue
      - ``ring_blocked_release``, ``isolation``, ``isolation_sparse``,
-       ``isolation_review``, ``deficit_saturation``
+       ``isolation_review``, ``isolation_interval``, ``deficit_saturation``
      - Bin rates of the other queues
    * - Per-spectrum quota, quota on the last bin, per-interval quota and its
        restart on a write to ``INTERVAL``, quota raised above the ring

@@ -251,10 +251,188 @@ task automatic test_abort_at_dispatch();
   log_hits = 0;
 endtask
 
+// the sparse flooding case with the flooder's interval quota at its share of the drain rate
+task automatic test_isolation_interval();
+  localparam int unsigned FLOODER = 0;
+  int unsigned nbins = 1024;
+  longint unsigned window = 96 * nbins;
+  int unsigned interval;
+  int unsigned quota;
+  real base[QUEUES];
+  real loaded[QUEUES];
+  real worst;
+  begin_queue_test(3000000);
+
+  // Equal quanta give the flooder half of one beat of records per cycle. By default the
+  // interval is as long as lets one interval's quota fit in the candidate FIFO as whole
+  // flooding bins, so that no burst within an interval outlasts the FIFO.
+  interval = plusarg_int("ISOLATION_INTERVAL", 2 * RSY_CFIFO_DEPTH * LEVELS / RSY_REC_PER_BEAT);
+  quota = interval * RSY_REC_PER_BEAT / 2;
+  host.setup_queue(FLOODER, 7, 15, nbins, nbins * LEVELS);
+  host.apb.write_ok(queue_register(FLOODER, RSY_QR_QUOTA_INTERVAL), quota);
+  host.apb.write_ok(RSY_REG_INTERVAL, interval);
+  interval_mode[FLOODER] = 1;
+  $display("%0s: interval %0d cycles, queue %0d quota %0d records per interval", test_name,
+           interval, FLOODER, quota);
+
+  isolation_rates(0, FLOODER, 8'h3, 1, nbins, 106, window, base);
+  isolation_rates(1, FLOODER, 8'h3, 1, nbins, 106, window, loaded);
+  require(expect_drop_interval[FLOODER] > 0, "the interval quota dropped no record of the flood");
+  $display("%0s: %0d records of queue %0d dropped by the interval quota", test_name,
+           expect_drop_interval[FLOODER], FLOODER);
+  host.apb.write_ok(RSY_REG_INTERVAL, 0);
+  queue_closing();
+  worst = isolation_cut(base, loaded, 8'h3, FLOODER);
+  $display("ISOLATION %0s %0.2f", build_name, worst);
+endtask
+
+// 64-bit counters across a carry. The register bank's counter halves are reached only
+// through the macro and the two functions below.
+
+`define RSY_COUNTER(name) u_dut.u_cand.u_regs.name
+
+localparam int unsigned CARRY_QUEUE = 1;
+
+typedef enum int {
+  COUNTER_BUSY,
+  COUNTER_READ_BEATS,
+  COUNTER_BINS
+} counter_t;
+
+function automatic void counter_preset_low(counter_t which, bit [31:0] low);
+  case (which)
+    COUNTER_BUSY: `RSY_COUNTER(u_busy.low_q) = low;
+    COUNTER_READ_BEATS: `RSY_COUNTER(u_read_beats.low_q) = low;
+    default: `RSY_COUNTER(u_queue.g_queue[CARRY_QUEUE].u_bins.low_q) = low;
+  endcase
+endfunction
+
+function automatic bit [31:0] counter_high(counter_t which);
+  case (which)
+    COUNTER_BUSY: return `RSY_COUNTER(u_busy.high_q);
+    COUNTER_READ_BEATS: return `RSY_COUNTER(u_read_beats.high_q);
+    default: return `RSY_COUNTER(u_queue.g_queue[CARRY_QUEUE].u_bins.high_q);
+  endcase
+endfunction
+
+task automatic read_counter(bit [15:0] low_address, output longint unsigned value);
+  bit [31:0] low;
+  bit [31:0] high;
+  host.apb.read_ok(low_address, low);
+  host.apb.read_ok(low_address + 4, high);
+  value = {high, low};
+endtask
+
+task automatic test_counter_carry();
+  localparam int unsigned TRIALS = 12;
+  longint unsigned preset_bins;
+  longint unsigned preset_beats;
+  int unsigned straddled = 0;
+  begin_queue_test(1500000);
+  host.setup_queue(CARRY_QUEUE, 6, 14, 4096, 4096);
+
+  // BINS and READ_BEATS carry while jobs run, then read LO before HI at the end
+  @(negedge clk);
+  preset_bins = 64'h0_ffff_ffff - 3 * BINS_PER_BEAT;
+  preset_beats = 64'h0_ffff_ffff - 5;
+  counter_preset_low(COUNTER_BINS, preset_bins[31:0]);
+  counter_preset_low(COUNTER_READ_BEATS, preset_beats[31:0]);
+  host.queues[CARRY_QUEUE].bin_count = preset_bins;
+  u_hbm.r_beats = preset_beats;
+  host.enable(CARRY_QUEUE);
+  for (int j = 0; j < 3; j++) host.post(make_job(CARRY_QUEUE, 16 * BINS_PER_BEAT, ORDINARY));
+  serve_until_done();
+  require(host.queues[CARRY_QUEUE].bin_count[63:32] == 1 && u_hbm.r_beats[63:32] == 1,
+          "the jobs did not carry BINS and READ_BEATS into the high half");
+
+  // BUSY counts every cycle of a long job, and each trial moves its carry by one cycle
+  // against a LO read followed by a HI read
+  host.post(make_job(CARRY_QUEUE, 256 * BINS_PER_BEAT, QUIET));
+  while (dispatch_count(CARRY_QUEUE) < 4) @(posedge clk);
+  repeat (20) @(posedge clk);
+  for (int unsigned trial = 0; trial < TRIALS; trial++) begin
+    longint unsigned start;
+    longint unsigned preset_cycle;
+    longint unsigned value;
+    bit [31:0] high_after;
+    @(negedge clk);
+    start = {counter_high(COUNTER_BUSY), 32'hffff_ffff - trial};
+    counter_preset_low(COUNTER_BUSY, start[31:0]);
+    preset_cycle = cycles;
+    read_counter(RSY_REG_BUSY_LO, value);
+    high_after = counter_high(COUNTER_BUSY);
+    if (value < start || value > start + (cycles - preset_cycle) + 1)
+      fail($sformatf("BUSY read as 0x%016h across a carry, the counter ran from 0x%016h for %0d cycles",
+                     value, start, cycles - preset_cycle));
+    if (value[63:32] == start[63:32] && high_after != start[63:32]) straddled++;
+    require(u_dut.sched_slot_valid !== 2'b00, "no job held a slot while BUSY was read");
+  end
+  require(straddled > 0, "no LO read came before the carry with its HI read after it");
+  $display("%0s: %0d of %0d BUSY reads had the carry between the LO and the HI read", test_name,
+           straddled, TRIALS);
+  serve_until_done();
+  queue_closing();
+endtask
+
+// each job runs alone, so the stall counters read through APB belong to it
+task automatic test_charge_bound();
+  localparam int unsigned Q = 0;
+  int unsigned nbins = 64 * BINS_PER_BEAT;
+  job_kind_t kinds[$] = '{FLOOD, ORDINARY, FLOOD, QUIET, RAMP, FLOOD, FLOOD};
+  int unsigned quotas[$] = '{0, 0, 0, 0, 0, 1500, 0};
+  int unsigned ready[$] = '{80, 80, 100, 80, 80, 80, 30};
+  int unsigned bounded = 0;
+  begin_queue_test(2000000);
+  host.setup_queue(Q, 5, 16, 4096, nbins * LEVELS);
+  host.enable(Q);
+  foreach (kinds[k]) begin
+    longint unsigned credit_before;
+    longint unsigned lane_before;
+    longint unsigned credit_after;
+    longint unsigned lane_after;
+    longint bound;
+    int unsigned charge;
+    int unsigned records;
+    rsy_job job;
+    host.set_quota(Q, quotas[k] != 0 ? quotas[k] : nbins * LEVELS);
+    u_hbm.w_ready_percent = ready[k];
+    read_counter(RSY_REG_STALL_CREDIT_LO, credit_before);
+    read_counter(RSY_REG_STALL_LANE_LO, lane_before);
+    job = make_job(Q, nbins, kinds[k], 1);
+    host.post(job);
+    serve_until_done();
+    read_counter(RSY_REG_STALL_CREDIT_LO, credit_after);
+    read_counter(RSY_REG_STALL_LANE_LO, lane_after);
+
+    charge = job.completion[RSY_CW_CHARGE];
+    records = job.completion[RSY_CW_RECORDS];
+    bound = longint'(records) - longint'(RSY_CFIFO_DEPTH * LEVELS);
+    bound = (bound + longint'(RSY_REC_PER_BEAT) - 1) / longint'(RSY_REC_PER_BEAT) - longint'(nbins);
+    $display("%0s: job %0d, %0d records, W ready %0d%%, charge %0d, credit stalls %0d, lane stalls %0d, bound %0d",
+             test_name, k, records, ready[k], charge, credit_after - credit_before,
+             lane_after - lane_before, bound);
+    require(charge == credit_after - credit_before,
+            $sformatf("job %0d charged %0d cycles, STALL_CREDIT rose by %0d", k, charge,
+                      credit_after - credit_before));
+    if (bound > 0) begin
+      bounded++;
+      require(longint'(charge + (lane_after - lane_before)) >= bound,
+              $sformatf("job %0d with %0d records stalled %0d cycles, at least %0d required", k,
+                        records, charge + (lane_after - lane_before), bound));
+    end
+  end
+  u_hbm.w_ready_percent = 80;
+  require(bounded >= 3, $sformatf("only %0d jobs had a positive stall bound", bounded));
+  queue_closing();
+endtask
+
 task automatic run_corner_test(string name, output bit found);
   found = 1;
   case (name)
     "abort_at_dispatch": test_abort_at_dispatch();
+    "isolation_interval": test_isolation_interval();
+    "counter_carry": test_counter_carry();
+    "charge_bound": test_charge_bound();
     default: found = 0;
   endcase
 endtask
