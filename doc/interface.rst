@@ -782,13 +782,79 @@ event and a write of 1 to the same IRQ_STATUS bit in the same cycle leave the
 bit set. A write to ``QCTRL`` with ABORT set also takes the written ENABLE and
 DRAIN values.
 
+Performance
+===========
+
 Throughput
-==========
+----------
 
 Throughput is output bins per cycle, measured from a job's dispatch to its last
 bin leaving the adder, with the memory latency uniform over 200 to 450 cycles
 and 25% of R beats stalled at random. The target is at least 0.95 on a
 2^20-bin spectrum, alone and across back-to-back jobs.
+
+Isolation
+---------
+
+A flooding queue has every threshold at zero and W = 1, so every bin of its
+spectra is a candidate on every level. The cut of another queue is the loss in
+its output bins per cycle over a fixed window, against a run with the same
+rings, quanta and quotas in which the flooding queue has ordinary thresholds.
+The target is a cut below 5% for every other queue.
+
+The flooding queue pays for the credit stalls it causes through its charge,
+and this bounds the cut only while deficit round-robin gives that queue no
+more engine time than its quantum share. A queue that posts each job only after
+its previous completion stays below that share, so its charges cost it nothing,
+and the per-interval quota must then limit its records instead. The target
+holds with the settings below, measured on 1,024-bin spectra by ``make test``
+(the test is named in each row).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Large
+     - Small
+     - Test
+   * - Every queue backlogged, equal quanta of 1,024 bins
+     - 1.59%
+     - 3.17%
+     - ``isolation``
+   * - Two queues, the flooding queue posting each job after its previous
+       completion with a quarter of the other queue's quantum
+     - 0.96%
+     - 2.72%
+     - ``isolation_review``
+   * - Two queues at equal quanta, the flooding queue posting each job after
+       its previous completion, with ``QUOTA_INTERVAL`` at its quantum share of
+       R records per cycle and ``INTERVAL`` of ``2 * 64 * levels / R`` cycles
+       (160 in the large build, 256 in the small), so that one interval's
+       quota fits in the candidate FIFO as whole flooding bins
+     - 0.13%
+     - -3.00%
+     - ``isolation_interval``
+
+The target is missed in these cases, which ``make test`` runs as known
+failures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Large
+     - Small
+     - Test
+   * - Two queues at equal quanta, the flooding queue posting each job after
+       its previous completion, no per-interval quota
+     - 7.61%
+     - 13.52%
+     - ``isolation_sparse``
+   * - As above, with ``QUOTA_INTERVAL`` at the flooding queue's share of R
+       records per cycle over an ``INTERVAL`` of 1,024 cycles
+     - -1.36% (met)
+     - 6.46%
+     - ``isolation_interval`` with ``+ISOLATION_INTERVAL=1024``
 
 Internal interfaces
 ===================
