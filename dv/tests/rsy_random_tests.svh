@@ -667,9 +667,9 @@ function automatic void rnd_settle(rsy_job job, longint unsigned slot, bit lost,
                      words[RSY_CW_CHARGE], aw_cycle - info.dispatch_cycle));
     host.check_charge(job, status, words[RSY_CW_CHARGE]);
   end else begin
-    host.issue_stalls.delete({32'(job.queue), 32'(job.tag)});
     // the slot still holds the descriptor
     int unsigned descriptor[16];
+    host.issue_stalls.delete({32'(job.queue), 32'(job.tag)});
     host.model.descriptor_words(job.spectrum_address, job.nbins, job.window, job.beam, job.dm,
                                 job.tag, job.thresh, descriptor);
     for (int i = 0; i < 16; i++)
