@@ -510,8 +510,8 @@ filter with no accepted record, or when the candidate writer takes the bin's
 records from the candidate FIFO. The writer takes at most one beat of records
 (four in the large build, two in the small) per cycle.
 
-While the issue stage holds a job with bins left to issue, every cycle in
-which it issues nothing is either a lane stall, counted by ``STALL_LANE``, or a
+Between a job's first and last issued bin, every cycle in which the issue
+stage issues nothing is either a lane stall, counted by ``STALL_LANE``, or a
 credit stall, in which every lane is ready but no credit is left, counted by
 ``STALL_CREDIT``. The charge of a job (completion word 7) is the number of
 credit stalls in which the bin held back is one of the job's bins. A job that
