@@ -102,5 +102,5 @@ tests run. ``dv/formal/ring`` proves the ring-slot and read-beat invariants by
 k-induction on the small build's ring bookkeeping, tag table and router. It
 also proves in both builds that the prefetch arbiter grants only a generator
 that requests. ``dv/formal/sched`` proves the scheduler's safety properties,
-wait bound and progress unbounded, the last two in both builds. Each proof's
-README gives its sizes and depth.
+wait bound and progress unbounded in both builds. Each proof's README gives
+its sizes and depth.
