@@ -218,6 +218,9 @@ the scheduler.
        an error beat, or ABORTED when it was aborted. Otherwise WRITE_ERROR
        exactly when the job's records touch a ring beat that answers an error,
        and OK otherwise
+   * - Completion writes
+     - Each completion is written to its own descriptor slot, in ring order.
+       No completion write is left over at a ring move or at the end
    * - Completion words
      - Done bit, tag, first record equal to the host's ``CAND_TAIL``, words 8
        to 15 zero. The charge is checked by the host model's rule (exactly

@@ -77,6 +77,7 @@ longint unsigned rq_halt_cycle[QUEUES];
 bit [5:4] rq_halt_kind[QUEUES];
 rnd_aw_t rq_aw[QUEUES][$];
 longint unsigned rq_completion_aw[QUEUES][$];
+longint unsigned rq_completion_address[QUEUES][$];
 longint unsigned rq_completion_b[QUEUES][$];
 int unsigned rq_completion_b_error[QUEUES][$];
 int unsigned rq_dispatch_count[QUEUES];
@@ -240,7 +241,10 @@ always @(posedge clk) begin
       aw.completion = in_desc_ring(axi_awid, axi_awaddr);
       rq_aw[axi_awid].push_back(aw);
       rq_last_aw[axi_awid] = cycles;
-      if (aw.completion) rq_completion_aw[axi_awid].push_back(cycles);
+      if (aw.completion) begin
+        rq_completion_aw[axi_awid].push_back(cycles);
+        rq_completion_address[axi_awid].push_back(axi_awaddr);
+      end
     end
     if (axi_bvalid === 1'b1 && axi_bready === 1'b1 && axi_bid < QUEUES) begin
       if (rq_aw[axi_bid].size() == 0) begin
@@ -391,6 +395,7 @@ task automatic rnd_setup_rings(int unsigned queue);
   rq_halt_cycle[queue] = 0;
   rq_halt_kind[queue] = 0;
   rq_completion_aw[queue].delete();
+  rq_completion_address[queue].delete();
   rq_completion_b[queue].delete();
   rq_completion_b_error[queue].delete();
   rq_dispatch_count[queue] = 0;
@@ -614,6 +619,8 @@ function automatic void rnd_settle(rsy_job job, longint unsigned slot, bit lost,
     fail($sformatf("%0s completed with no completion write seen", what));
   end else begin
     aw_cycle = rq_completion_aw[job.queue].pop_front();
+    if (rq_completion_address[job.queue].pop_front() != slot)
+      fail($sformatf("%0s: completion written out of ring order", what));
     b_cycle = rq_completion_b[job.queue].pop_front();
     b_error = rq_completion_b_error[job.queue].pop_front();
   end
@@ -890,6 +897,9 @@ task automatic rnd_move(int unsigned queue, string why);
   if (value[5:4] != rq_halt_kind[queue])
     fail($sformatf("queue %0d: QSTATUS 0x%0h, halt bits expected %b", queue, value,
                    rq_halt_kind[queue]));
+  if (rq_completion_aw[queue].size() != 0)
+    fail($sformatf("queue %0d: %0d completion writes beyond DESC_HEAD at the move", queue,
+                   rq_completion_aw[queue].size()));
   for (int i = 0; i < state.pending.size(); i++) begin
     if (rinfo[state.pending[i].tag].dispatched)
       fail($sformatf("queue %0d job %0d was dispatched and not completed at the move", queue,
@@ -1157,6 +1167,9 @@ task automatic rnd_final_checks();
     bit [31:0] high;
     if (state.pending.size() != 0)
       fail($sformatf("queue %0d: %0d jobs never completed", q, state.pending.size()));
+    if (rq_completion_aw[q].size() != 0)
+      fail($sformatf("queue %0d: %0d completion writes beyond the completed jobs", q,
+                     rq_completion_aw[q].size()));
     host.apb.read_expect(queue_register(q, RSY_QR_DESC_HEAD), state.desc_head, "DESC_HEAD");
     host.apb.read_expect(queue_register(q, RSY_QR_CAND_TAIL), state.cand_tail, "CAND_TAIL");
     host.apb.read_ok(queue_register(q, RSY_QR_JOBS), value);
