@@ -31,7 +31,9 @@ always @(posedge clk) begin
       if (issue_order.size() > 0) issue_order[0].stalls++;
       else fail("credit stall counted with no job at the issue stage");
     end
-    if (u_dut.lkp_term_valid === 1'b1 && u_dut.lkp_term_last === 1'b1) begin
+    // the job leaves the issue stage with its charge report. The lookup's last item follows
+    // a few cycles later, when the next job's first bin may already be held back.
+    if (u_dut.lkp_charge_valid === 1'b1) begin
       if (issue_order.size() == 0) begin
         fail("last item issued with no job dispatched");
       end else begin
