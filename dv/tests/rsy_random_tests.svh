@@ -800,14 +800,14 @@ endtask
 
 // polls QSTATUS until a bit has the value, serving the queue meanwhile
 task automatic rnd_wait_status(int unsigned queue, int unsigned bit_index, string what,
-                               output longint unsigned when);
+                               output longint unsigned when, input bit value = 1);
   bit [31:0] status;
   longint unsigned start = cycles;
   forever begin
     read_status(queue, status);
-    if (status[bit_index]) break;
+    if (status[bit_index] == value) break;
     if (cycles - start > RND_STATUS_LIMIT) begin
-      fail($sformatf("queue %0d: QSTATUS 0x%0h, %0s not set after %0d cycles", queue, status,
+      fail($sformatf("queue %0d: QSTATUS 0x%0h, %0s not reached after %0d cycles", queue, status,
                      what, RND_STATUS_LIMIT));
       break;
     end
@@ -843,6 +843,13 @@ task automatic rnd_abort(int unsigned queue);
   rnd_write_ctrl(queue, 32'h4);
   progress($sformatf("queue %0d aborted", queue));
   abort_cycle = cycles;
+  if (rq_aw[queue].size() > 0) rnd_count("abort with writes outstanding");
+  for (int slot = 0; slot < 2; slot++)
+    if (rnd_occupant[slot] >= 0 && rdisp[rnd_occupant[slot]].queue == queue
+        && rinfo.exists(rdisp[rnd_occupant[slot]].id)
+        && reads_outstanding(rjob[rdisp[rnd_occupant[slot]].id].spectrum_address,
+                             2 * rjob[rdisp[rnd_occupant[slot]].id].nbins))
+      rnd_count("abort with spectrum bursts outstanding");
   for (int slot = 0; slot < 2; slot++)
     if (rnd_occupant[slot] >= 0 && rdisp[rnd_occupant[slot]].queue == queue
         && rdisp[rnd_occupant[slot]].cut == 0)
@@ -1259,6 +1266,12 @@ task automatic test_random_queues();
   end
   wait (rs_agents_done == QUEUES);
   rs_memory_stop = 1;
+
+  // the bursts of a cut job may still be draining after its completion
+  for (int q = 0; q < QUEUES; q++) begin
+    longint unsigned when;
+    rnd_wait_status(q, RSY_QS_BUSY, "BUSY clear", when, 0);
+  end
   host.idle(100);
 
   rnd_final_checks();
