@@ -31,8 +31,13 @@ validates the returned descriptor. The held copy sits at the oldest
 undispatched index, so an abort or a ring reset discards it without moving a
 pointer. ``rsy_sched_drr`` runs the visit in four stages (sample, add quantum,
 decide, dispatch), so dispatches are at least four cycles apart. An abort in
-the decide or dispatch cycle cancels the dispatch. Charges reported by the
-lookup are held and applied while the queue is outside the visit pipeline.
+the decide or dispatch cycle cancels the dispatch. The quantum and bins of the
+next queue are registered a cycle before its visit, the bins from the
+descriptor beat when it lands in that cycle. Charges reported by the
+lookup wait in one entry per slot and are applied over two cycles (read and
+subtract the low half, then subtract the high half and saturate), only while
+the queue is outside the visit pipeline. A visit that reads the deficit in the
+second cycle takes the new value.
 A pending abort stops fetch and dispatch of the queue until abort done.
 
 Stream prefetcher and return router

@@ -412,3 +412,47 @@ bind rsy_sched rsy_sched_chk #(
   .fetch_ar_valid     (u_fetch.ar_valid_q),
   .fetch_ar_queue     (u_fetch.ar_queue_q)
 );
+
+// deficit charges inside the scheduling unit
+module rsy_sched_drr_chk #(
+  parameter int QN = 8,
+  parameter int JS = 2
+) (
+  input logic clk,
+  input logic rst_n,
+  input logic charge_valid,
+  input logic charge_slot,
+  input logic [JS-1:0] pend_valid_q,
+  input logic pick_load,
+  input logic pick_slot,
+  input logic write_valid_q,
+  input logic [QN-1:0] write_select_q,
+  input logic v2_valid_q,
+  input logic v2_take,
+  input logic [QN-1:0] v2_select_q,
+  input logic disp_commit,
+  input logic [QN-1:0] d_select_q
+);
+
+  logic [QN-1:0] visit_write;
+
+  assign visit_write = ((v2_valid_q && !v2_take) ? v2_select_q : '0) | (disp_commit ? d_select_q : '0);
+
+  a_charge_one_writer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    write_valid_q |-> (write_select_q & visit_write) == '0)
+  else $error("sched: a visit wrote a deficit in the cycle its charge was written");
+
+  a_charge_not_replaced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    charge_valid |-> !pend_valid_q[charge_slot] || (pick_load && pick_slot == charge_slot))
+  else $error("sched: a charge replaced one of its slot still waiting");
+
+endmodule
+
+bind rsy_sched_drr rsy_sched_drr_chk #(
+  .QN(RSY_QUEUES),
+  .JS(RSY_JOB_SLOTS)
+) u_drr_chk (
+  .*
+);

@@ -132,6 +132,8 @@ module rsy_sched (
   wire [QN-1:0] q_struct_ok;
   wire [QN*AW-1:0] q_addr;
   wire [QN*NW-1:0] q_nbins;
+  wire [QN-1:0] q_nbins_write;
+  wire [NW-1:0] first_nbins;
   wire [QN*RSY_WIN_W-1:0] q_window;
   wire [QN*RSY_BEAM_W-1:0] q_beam;
   wire [QN*RSY_DM_W-1:0] q_dm;
@@ -199,6 +201,8 @@ module rsy_sched (
     .q_struct_ok        (q_struct_ok),
     .q_addr             (q_addr),
     .q_nbins            (q_nbins),
+    .q_nbins_write      (q_nbins_write),
+    .first_nbins        (first_nbins),
     .q_window           (q_window),
     .q_beam             (q_beam),
     .q_dm               (q_dm),
@@ -221,6 +225,8 @@ module rsy_sched (
     .q_ring_empty   (q_ring_empty),
     .q_struct_ok    (q_struct_ok),
     .q_nbins        (q_nbins),
+    .q_nbins_write  (q_nbins_write),
+    .first_nbins    (first_nbins),
     .q_quantum      (cand_q_quantum),
     .q_quota_fits   (cand_q_quota_fits),
     .q_reserve_ok   (cand_q_reserve_ok),

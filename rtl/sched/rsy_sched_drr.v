@@ -12,6 +12,8 @@ module rsy_sched_drr (
   q_ring_empty,
   q_struct_ok,
   q_nbins,
+  q_nbins_write,
+  first_nbins,
   q_quantum,
   q_quota_fits,
   q_reserve_ok,
@@ -39,6 +41,7 @@ module rsy_sched_drr (
   localparam NW = RSY_NBINS_W;
   localparam UW = RSY_QUANTUM_W;
   localparam CW = RSY_CHARGE_W;
+  localparam LW = DW / 2;
   localparam [DW-1:0] DEFICIT_MIN = {1'b1, {(DW - 1) {1'b0}}};
   localparam [DW-1:0] HEADROOM = 1 << 23;
 
@@ -56,6 +59,8 @@ module rsy_sched_drr (
   input wire [QN-1:0] q_ring_empty;
   input wire [QN-1:0] q_struct_ok;
   input wire [QN*NW-1:0] q_nbins;
+  input wire [QN-1:0] q_nbins_write;
+  input wire [NW-1:0] first_nbins;
   input wire [QN*UW-1:0] q_quantum;
   input wire [QN-1:0] q_quota_fits;
   input wire [QN-1:0] q_reserve_ok;
@@ -77,9 +82,13 @@ module rsy_sched_drr (
   output wire [QN*DW-1:0] q_deficit;
 
   wire [QN*DW-1:0] deficit;
+  wire [DW-1:0] write_value;
+  wire [DW-1:0] visit_deficit;
 
   // visit stage 0: pick the queue and read its state
   reg [QW-1:0] visit_ptr_q;
+  reg [UW-1:0] pre_quantum_q;
+  reg [NW-1:0] pre_nbins_q;
   reg v1_valid_q;
   reg [QW-1:0] v1_queue_q;
   reg [DW-1:0] v1_deficit_q;
@@ -104,9 +113,12 @@ module rsy_sched_drr (
   wire flush;
   wire visit_open;
   wire visit_start;
+  wire [QW-1:0] visit_ptr_next;
 
-  assign visit_open  = slot_free && !d_valid_q;
+  assign visit_open = slot_free && !d_valid_q;
   assign visit_start = visit_open && !flush;
+
+  assign visit_ptr_next = flush ? v2_queue_q + 1'b1 : visit_ptr_q + {{(QW - 1) {1'b0}}, visit_start};
 
   // visit stage 1: add the quantum, saturating at quantum + 2^23, and find the charge
   wire v1_over;
@@ -228,6 +240,8 @@ module rsy_sched_drr (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       visit_ptr_q <= {QW{1'b0}};
+      pre_quantum_q <= {UW{1'b0}};
+      pre_nbins_q <= {NW{1'b0}};
       v1_valid_q <= 1'b0;
       v1_queue_q <= {QW{1'b0}};
       v1_deficit_q <= {DW{1'b0}};
@@ -247,21 +261,22 @@ module rsy_sched_drr (
       d_select_q <= {QN{1'b0}};
       d_deficit_q <= {DW{1'b0}};
     end else begin
-      if (flush) begin
-        visit_ptr_q <= v2_queue_q + 1'b1;
-      end else if (visit_start) begin
-        visit_ptr_q <= visit_ptr_q + 1'b1;
-      end
+      visit_ptr_q <= visit_ptr_next;
 
+      // The quantum and bins are taken a cycle ahead, at the next pointer, so
+      // that no select stands in front of the margin subtract. Bins written in
+      // that cycle are taken from the descriptor beat.
+      pre_quantum_q <= q_quantum[visit_ptr_next*UW+:UW];
+      pre_nbins_q <= q_nbins_write[visit_ptr_next] ? first_nbins : q_nbins[visit_ptr_next*NW+:NW];
+
+      // stage 1 loads every cycle and is read only while valid, which keeps the
+      // slot state off the enables
       v1_valid_q <= visit_start;
-      if (visit_open) begin
-        v1_queue_q <= visit_ptr_q;
-        v1_deficit_q <= deficit[visit_ptr_q*DW+:DW];
-        v1_quantum_q <= q_quantum[visit_ptr_q*UW+:UW];
-        v1_margin_q <= {{(DW - UW) {1'b0}}, q_quantum[visit_ptr_q*UW+:UW]}
-                     - {{(DW - NW) {1'b0}}, q_nbins[visit_ptr_q*NW+:NW]};
-        v1_held_q <= q_held[visit_ptr_q];
-      end
+      v1_queue_q <= visit_ptr_q;
+      v1_deficit_q <= visit_deficit;
+      v1_quantum_q <= pre_quantum_q;
+      v1_margin_q <= {{(DW - UW) {1'b0}}, pre_quantum_q} - {{(DW - NW) {1'b0}}, pre_nbins_q};
+      v1_held_q <= q_held[visit_ptr_q];
 
       v2_valid_q <= v1_valid_q && !flush;
       if (v1_valid_q) begin
@@ -283,29 +298,43 @@ module rsy_sched_drr (
     end
   end
 
-  // charges wait in one entry per slot. One entry is picked per cycle and applied
-  // in the next, and only while its queue is outside the visit pipeline, because
-  // a visit would overwrite the deficit with its own copy.
+  // Charges wait in one entry per slot. The apply stage takes one entry when it
+  // is empty, reads and subtracts, and the write stage stores the result. The
+  // apply stage holds its charge while the queue is in the visit pipeline or
+  // being written, because a visit would overwrite the deficit with its own
+  // copy, and it retries every cycle so that it meets the one free cycle per
+  // round when the visits stream. A visit that reads the queue in the write
+  // cycle takes the written value instead.
   reg [JS-1:0] pend_valid_q;
   reg [JS*QW-1:0] pend_queue_q;
   reg [JS*CW-1:0] pend_cycles_q;
   reg pick_last_q;
   reg apply_valid_q;
-  reg apply_slot_q;
   reg [QN-1:0] apply_select_q;
   reg [CW-1:0] apply_cycles_q;
+  reg write_valid_q;
+  reg [QN-1:0] write_select_q;
+  reg [DW-LW-1:0] write_high_q;
+  reg [CW-LW-1:0] write_cycles_q;
+  reg [LW-1:0] write_low_q;
+  reg write_borrow_q;
   reg [QN-1:0] busy;
-  wire [JS-1:0] pend_free;
+  reg [DW-1:0] apply_value;
   wire pick_valid;
   wire pick_slot;
   wire [QW-1:0] pick_queue;
-  wire [QN-1:0] pick_select;
+  wire pick_load;
   wire apply_valid;
+  wire [LW:0] apply_low;
+  wire [DW-LW:0] write_high;
 
   always @(*) begin
     busy = v2_valid_q ? v2_select_q : {QN{1'b0}};
     if (d_valid_q) begin
       busy = busy | d_select_q;
+    end
+    if (write_valid_q) begin
+      busy = busy | write_select_q;
     end
     for (index = 0; index < QN; index = index + 1) begin
       if ((visit_open && (visit_ptr_q == index[QW-1:0])) ||
@@ -315,21 +344,35 @@ module rsy_sched_drr (
     end
   end
 
-  // pick: alternate between the slots, skip the entry being applied
-  genvar slot;
-  generate
-    for (slot = 0; slot < JS; slot = slot + 1) begin : g_pend
-      assign pend_free[slot] = pend_valid_q[slot] && !(apply_valid_q && (apply_slot_q == slot[0]));
-    end
-  endgenerate
-
-  assign pick_valid  = |pend_free;
-  assign pick_slot   = pend_free[1] && (!pend_free[0] || !pick_last_q);
-  assign pick_queue  = pend_queue_q[pick_slot*QW+:QW];
-  assign pick_select = {{(QN - 1) {1'b0}}, 1'b1} << pick_queue;
-
   // apply, unless the queue is in the visit pipeline
   assign apply_valid = apply_valid_q && !(|(apply_select_q & busy));
+
+  // pick: alternate between the slots
+  assign pick_valid  = |pend_valid_q;
+  assign pick_slot   = pend_valid_q[1] && (!pend_valid_q[0] || !pick_last_q);
+  assign pick_queue  = pend_queue_q[pick_slot*QW+:QW];
+  assign pick_load   = pick_valid && !apply_valid_q;
+
+  always @(*) begin
+    apply_value = {DW{1'b0}};
+    for (index = 0; index < QN; index = index + 1) begin
+      if (apply_select_q[index]) begin
+        apply_value = apply_value | deficit[index*DW+:DW];
+      end
+    end
+  end
+
+  // The subtract is split after bit LW, with the borrow registered between the
+  // stages, so that neither stage holds the whole carry chain.
+  assign apply_low = {1'b0, apply_value[LW-1:0]} - {1'b0, apply_cycles_q[LW-1:0]};
+  assign write_high = {write_high_q[DW-LW-1], write_high_q} - {{(DW - CW + 1) {1'b0}}, write_cycles_q}
+                    - {{(DW - LW) {1'b0}}, write_borrow_q};
+  assign write_value = (write_high[DW-LW] != write_high[DW-LW-1]) ? DEFICIT_MIN
+                                                                  : {write_high[DW-LW-1:0], write_low_q};
+
+  // a visit that reads the queue being written takes the new value
+  assign visit_deficit = (write_valid_q && write_select_q[visit_ptr_q]) ? write_value
+                                                                        : deficit[visit_ptr_q*DW+:DW];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -338,20 +381,36 @@ module rsy_sched_drr (
       pend_cycles_q <= {(JS * CW) {1'b0}};
       pick_last_q <= 1'b0;
       apply_valid_q <= 1'b0;
-      apply_slot_q <= 1'b0;
       apply_select_q <= {QN{1'b0}};
       apply_cycles_q <= {CW{1'b0}};
+      write_valid_q <= 1'b0;
+      write_select_q <= {QN{1'b0}};
+      write_high_q <= {(DW - LW) {1'b0}};
+      write_cycles_q <= {(CW - LW) {1'b0}};
+      write_low_q <= {LW{1'b0}};
+      write_borrow_q <= 1'b0;
     end else begin
-      apply_valid_q <= pick_valid;
-      if (pick_valid) begin
+      if (!apply_valid_q) begin
+        apply_valid_q <= pick_valid;
+      end else if (apply_valid) begin
+        apply_valid_q <= 1'b0;
+      end
+      if (pick_load) begin
         pick_last_q <= pick_slot;
-        apply_slot_q <= pick_slot;
-        apply_select_q <= pick_select;
+        apply_select_q <= {{(QN - 1) {1'b0}}, 1'b1} << pick_queue;
         apply_cycles_q <= pend_cycles_q[pick_slot*CW+:CW];
       end
 
-      if (apply_valid) begin
-        pend_valid_q[apply_slot_q] <= 1'b0;
+      write_valid_q <= apply_valid;
+      write_select_q <= apply_select_q;
+      write_high_q <= apply_value[DW-1:LW];
+      write_cycles_q <= apply_cycles_q[CW-1:LW];
+      write_low_q <= apply_low[LW-1:0];
+      write_borrow_q <= apply_low[LW];
+
+      // a charge that arrives as its slot's entry is taken wins
+      if (pick_load) begin
+        pend_valid_q[pick_slot] <= 1'b0;
       end
       if (charge_valid) begin
         pend_valid_q[charge_slot] <= 1'b1;
@@ -366,13 +425,6 @@ module rsy_sched_drr (
   generate
     for (queue = 0; queue < QN; queue = queue + 1) begin : g_deficit
       reg [DW-1:0] value_q;
-      wire [DW:0] apply_diff;
-      wire [DW-1:0] apply_result;
-
-      // every queue subtracts the charge from its own deficit, so that no select
-      // stands in front of the carry chain
-      assign apply_diff = {value_q[DW-1], value_q} - {{(DW + 1 - CW) {1'b0}}, apply_cycles_q};
-      assign apply_result = (apply_diff[DW] != apply_diff[DW-1]) ? DEFICIT_MIN : apply_diff[DW-1:0];
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -381,8 +433,8 @@ module rsy_sched_drr (
           value_q <= v2_next;
         end else if (disp_commit && d_select_q[queue]) begin
           value_q <= d_deficit_q;
-        end else if (apply_valid && apply_select_q[queue]) begin
-          value_q <= apply_result;
+        end else if (write_valid_q && write_select_q[queue]) begin
+          value_q <= write_value;
         end
       end
 

@@ -29,6 +29,8 @@ module rsy_sched_fetch (
   q_struct_ok,
   q_addr,
   q_nbins,
+  q_nbins_write,
+  first_nbins,
   q_window,
   q_beam,
   q_dm,
@@ -86,6 +88,8 @@ module rsy_sched_fetch (
   output wire [QN-1:0] q_struct_ok;
   output wire [QN*AW-1:0] q_addr;
   output wire [QN*NW-1:0] q_nbins;
+  output wire [QN-1:0] q_nbins_write;
+  output wire [NW-1:0] first_nbins;
   output wire [QN*RSY_WIN_W-1:0] q_window;
   output wire [QN*RSY_BEAM_W-1:0] q_beam;
   output wire [QN*RSY_DM_W-1:0] q_dm;
@@ -108,6 +112,7 @@ module rsy_sched_fetch (
   assign beat_addr_lo = rtn_desc_data[RSY_DW_ADDR_LO*32+:32];
   assign beat_addr_hi = rtn_desc_data[RSY_DW_ADDR_HI*32+:8];
   assign beat_nbins = rtn_desc_data[RSY_DW_NBINS*32+:24];
+  assign first_nbins = beat_nbins[NW-1:0];
   assign beat_window = rtn_desc_data[RSY_DW_WINDOW*32+:4];
   assign beat_beam_dm = rtn_desc_data[RSY_DW_BEAM_DM*32+:32];
   assign beat_tag = rtn_desc_data[RSY_DW_TAG*32+:32];
@@ -359,6 +364,7 @@ module rsy_sched_fetch (
       assign q_struct_ok[queue] = struct_ok_q;
       assign q_addr[queue*AW+:AW] = addr_q;
       assign q_nbins[queue*NW+:NW] = nbins_q;
+      assign q_nbins_write[queue] = hit_first;
       assign q_window[queue*RSY_WIN_W+:RSY_WIN_W] = window_q;
       assign q_beam[queue*RSY_BEAM_W+:RSY_BEAM_W] = beam_q;
       assign q_dm[queue*RSY_DM_W+:RSY_DM_W] = dm_q;

@@ -748,6 +748,63 @@ module rsy_sched_tb;
           $sformatf("queue 0 resumed after %0d other dispatches", others));
   endtask
 
+  // a charge at every phase of the visit round, against a blocked queue whose
+  // deficit is otherwise constant
+  task automatic test_charge_phase();
+    int s0;
+    int amount;
+    logic [RSY_DEFICIT_W-1:0] start_value;
+    logic [RSY_DEFICIT_W-1:0] value;
+    $display("test: charge against every visit phase");
+    post_many(0, 3, B);
+    set_queue(0, 4 * B, 10);
+    hold_jobs = 1'b1;
+    cand_q_enable[0] = 1'b1;
+    wait_dispatches(1, 4000);
+    s0 = (job_live[0] && job_queue[0] == 0) ? 0 : 1;
+    cand_q_drain[0] = 1'b1;
+    wait_held(0, 400);
+    wait_cycles(2 * QN);
+    for (int phase = 0; phase < 2 * QN; phase++) begin
+      for (int i = 0; i < 4 * QN && dut.u_drr.visit_ptr_q != 0; i++) @(negedge clk);
+      check(dut.u_drr.visit_ptr_q == 0, "visits running");
+      wait_cycles(phase);
+      start_value = dut.q_deficit[RSY_DEFICIT_W-1:0];
+      amount = 3 + phase;
+      extra_charge_slot = s0[0];
+      extra_charge_cycles = amount[RSY_CHARGE_W-1:0];
+      extra_charge_valid = 1'b1;
+      wait_cycles(4 * QN);
+      value = dut.q_deficit[RSY_DEFICIT_W-1:0];
+      check(value == start_value - amount[RSY_DEFICIT_W-1:0],
+            $sformatf("phase %0d: deficit %0d after a charge of %0d from %0d", phase, $signed(value),
+                      amount, $signed(start_value)));
+    end
+
+    // both slots charge the queue in consecutive cycles
+    cand_q_drain[0] = 1'b0;
+    wait_dispatches(1, 4000);
+    check(job_live == 2'b11 && job_queue[0] == 0 && job_queue[1] == 0, "both slots hold queue 0");
+    for (int phase = 0; phase < 2; phase++) begin
+      wait_cycles(phase);
+      start_value = dut.q_deficit[RSY_DEFICIT_W-1:0];
+      extra_charge_slot = 1'b0;
+      extra_charge_cycles = 24'd7;
+      extra_charge_valid = 1'b1;
+      wait_cycles(1);
+      extra_charge_slot = 1'b1;
+      extra_charge_cycles = 24'd11;
+      extra_charge_valid = 1'b1;
+      wait_cycles(4 * QN);
+      value = dut.q_deficit[RSY_DEFICIT_W-1:0];
+      check(value == start_value - 26'd18,
+            $sformatf("pair %0d: deficit %0d after charges of 7 and 11 from %0d", phase, $signed(value),
+                      $signed(start_value)));
+    end
+    hold_jobs = 1'b0;
+    wait_dispatches(1, 4000);
+  endtask
+
   task automatic test_abort_outstanding();
     int q;
     desc_t d;
@@ -954,6 +1011,7 @@ module rsy_sched_tb;
     if (only == "all" || only == "blocked") begin reset_all(); test_blocked_release(); end
     if (only == "all" || only == "charges") begin reset_all(); test_charges(); end
     if (only == "all" || only == "saturation") begin reset_all(); test_saturation(); end
+    if (only == "all" || only == "phase") begin reset_all(); test_charge_phase(); end
     if (only == "all" || only == "abort") begin
       reset_all(); test_abort_outstanding();
       reset_all(); test_abort_held();
