@@ -462,6 +462,17 @@ module rsy_sched_formal (
       assert (!wait_over);
     end
   end
+
+  // reached by sched_drr_cover.sby
+  always @(*) begin
+    if (rst_n) begin
+      cover (eligible[1] && wait_q[1] == PHI_MAX);
+      cover (eligible[1] && since_q[1*QN+3] != 2'd0 && since_q[1*QN+2] != 2'd0);
+      cover (eligible[1] && wait_q[1] != 8'd0 && dut.u_drr.disp_cancel);
+      cover (eligible[1] && wait_q[1] != 8'd0 && dut.q_desc_halt[2]);
+      cover (eligible[1] && wait_q[1] != 8'd0 && dut.q_deficit[DW-1]);
+    end
+  end
 `else
   // every other property, against a free environment
   always @(*) begin
