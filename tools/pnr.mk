@@ -1,0 +1,4 @@
+PNR_TOOL := laypnr
+
+# the stock OpenROAD flow, with laypnr in place of openroad
+PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(shell command -v $(PNR_TOOL))
