@@ -1,5 +1,7 @@
 include tools/tools.mk
 include syn/asap7.mk
+include tools/pnr.mk
+include syn/pnr/pnr.mk
 include dv/unit/sched/sched.mk
 include dv/unit/datapath/datapath.mk
 include dv/unit/cand/cand.mk
@@ -55,6 +57,8 @@ help:
 	@echo "make elab         synthesis read of both builds: no latch, loop, undriven or multiply driven net"
 	@echo "make synth        large build through synthesis at 2222 ps on ASAP7"
 	@echo "make synth-small  small build through synthesis"
+	@echo "make pnr          one build laid out at both corners (BUILD=small or large), then pnr-report"
+	@echo "make pnr-report   routed nets, DRC, setup and hold WNS and TNS per corner, area and cells of a layout"
 	@echo "make coverage     every test list in Verilator: line and branch coverage ($(COVERAGE_TARGET)% target)"
 	@echo "                  and every cover point of $(COVERAGE_PLAN) hit in each build it lists"
 	@echo "make formal       every dv/formal/*/*.sby"

@@ -1,0 +1,33 @@
+FLOW_HOME ?= /opt/orfs/flow
+BUILD ?= small
+LAYOUT_CORES ?= 4
+LAYOUT_TIMEOUT ?= 3600
+LAYOUT_SYNTH ?= 1
+
+LAYOUT_WORK = $(BUILD_DIR)/pnr/$(BUILD)
+LAYOUT_RESULTS = $(LAYOUT_WORK)/results/asap7/rsy_top/base
+LAYOUT_SYNTH_TARGET = $(if $(filter large,$(BUILD)),synth,synth-small)
+LAYOUT_FINAL = v sdc def spef gds odb
+
+.PHONY: pnr pnr-report
+
+# every stage is redone, so the work folder starts empty
+pnr: tool-check
+	@command -v $(PNR_TOOL) >/dev/null || { echo "missing tool: $(PNR_TOOL)" >&2; exit 1; }
+	@test -f $(FLOW_HOME)/Makefile || { echo "missing flow: $(FLOW_HOME)" >&2; exit 1; }
+	@case "$(BUILD)" in large|small) ;; *) echo "BUILD must be large or small" >&2; exit 1;; esac
+	if [ "$(LAYOUT_SYNTH)" = 1 ]; then $(MAKE) --no-print-directory $(LAYOUT_SYNTH_TARGET); fi
+	rm -rf $(LAYOUT_WORK)
+	mkdir -p $(LAYOUT_WORK)
+	@echo "pnr $(BUILD): flow log in $(LAYOUT_WORK)/flow.log"
+	status=0; \
+	timeout $(LAYOUT_TIMEOUT) $(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
+	  WORK_HOME=$(CURDIR)/$(LAYOUT_WORK) BUILD=$(BUILD) NUM_CORES=$(LAYOUT_CORES) \
+	  >$(LAYOUT_WORK)/flow.log 2>&1 || status=$$?; \
+	if [ $$status -eq 124 ]; then echo "pnr $(BUILD): no layout within $(LAYOUT_TIMEOUT) s" >&2; fi; \
+	if [ $$status -ne 0 ]; then tail -20 $(LAYOUT_WORK)/flow.log >&2; exit 1; fi
+	for kind in $(LAYOUT_FINAL); do cp $(LAYOUT_RESULTS)/6_final.$$kind $(LAYOUT_WORK)/rsy_top.$$kind; done
+	$(MAKE) --no-print-directory pnr-report BUILD=$(BUILD)
+
+pnr-report:
+	$(PYTHON) syn/pnr/report.py $(LAYOUT_WORK) $(BUILD)

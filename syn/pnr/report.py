@@ -1,0 +1,97 @@
+#!/usr/bin/env python3
+
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+
+
+def fail(message):
+    print(f"pnr-report: {message}", file=sys.stderr)
+    sys.exit(1)
+
+
+def read(path):
+    if not path.is_file():
+        fail(f"missing report {path}")
+    return path.read_text(errors="replace")
+
+
+def figure(text, pattern, source):
+    match = re.search(pattern, text, re.MULTILINE)
+    if not match:
+        fail(f"no '{pattern}' in {source}")
+    return match.groups() if len(match.groups()) > 1 else match.group(1)
+
+
+def main():
+    if len(sys.argv) != 3:
+        fail("usage: report.py LAYOUT_FOLDER BUILD")
+    work, build = Path(sys.argv[1]), sys.argv[2]
+    base = "asap7/rsy_top/base"
+    reports = work / "reports" / base
+    logs = work / "logs" / base
+    results = work / "results" / base
+
+    signoff_path = reports / "6_signoff.rpt"
+    signoff = read(signoff_path)
+    timing = {}
+    for corner in CORNERS:
+        for check in ("setup", "hold"):
+            pattern = rf"^timing {corner} {check} wns (-?[0-9.]+) tns (-?[0-9.]+)$"
+            wns, tns = figure(signoff, pattern, signoff_path)
+            timing[corner, check] = (float(wns), float(tns))
+    area = float(figure(signoff, r"^area ([0-9.]+)$", signoff_path))
+    utilization = float(figure(signoff, r"^utilization ([0-9.]+)$", signoff_path))
+    cells = int(figure(signoff, r"^cells ([0-9]+)$", signoff_path))
+    macros = int(figure(signoff, r"^macros ([0-9]+)$", signoff_path))
+    nets = int(figure(signoff, r"^nets ([0-9]+)$", signoff_path))
+    routed = int(figure(signoff, r"^routed ([0-9]+)$", signoff_path))
+
+    # the router's own count at its last iteration, checked against its report
+    route_log_path = logs / "5_2_route.log"
+    route_log = read(route_log_path)
+    counts = re.findall(r"^\[INFO DRT-0199\]\s+Number of violations = ([0-9]+)", route_log, re.MULTILINE)
+    if not counts:
+        fail(f"no violation count in {route_log_path}")
+    drc = int(counts[-1])
+    drc_report_path = reports / "5_route_drc.rpt"
+    listed = len(re.findall(r"^\s*violation type:", read(drc_report_path), re.MULTILINE))
+    if listed != drc:
+        fail(f"{route_log_path} gives {drc} violations, {drc_report_path} lists {listed}")
+
+    # the reset exception of synthesis must be gone after the clock tree
+    final_sdc_path = results / "6_final.sdc"
+    reset_timed = not re.search(r"set_false_path.*rst_sync_n", read(final_sdc_path))
+    reset_paths = signoff.split("reset_paths", 1)[1] if "reset_paths" in signoff else ""
+    for group in ("max_delay/setup", "min_delay/hold"):
+        if not re.search(rf"^{group} group .*\n(.*\n)*?.*-?[0-9.]+ \((MET|VIOLATED)\)", reset_paths, re.MULTILINE):
+            fail(f"no {group} check through rst_sync_n in {signoff_path}")
+
+    print(f"{build}: routed nets {routed} of {nets}, DRC violations {drc}")
+    print(f"{build}: area {area:.0f} um2, utilization {utilization:.0f}%, "
+          f"{cells} cells and {macros} macros")
+    print(f"{build}: reset recovery and removal timed: {'yes' if reset_timed else 'no'}")
+    print(f"{'corner':8}{'setup WNS':>12}{'setup TNS':>12}{'hold WNS':>12}{'hold TNS':>12}  (ps)")
+    for corner in CORNERS:
+        setup, hold = timing[corner, "setup"], timing[corner, "hold"]
+        print(f"{build + ' ' + corner:8}{setup[0]:12.1f}{setup[1]:12.1f}{hold[0]:12.1f}{hold[1]:12.1f}")
+
+    misses = []
+    if routed != nets:
+        misses.append(f"{nets - routed} nets unrouted")
+    if drc:
+        misses.append(f"{drc} DRC violations")
+    if not reset_timed:
+        misses.append("reset exception still in the final SDC")
+    for (corner, check), (wns, _) in timing.items():
+        if wns < 0:
+            misses.append(f"{check} misses at {corner} by {-wns:.1f} ps")
+    if misses:
+        fail(f"{build} does not pass: " + ", ".join(misses))
+    print(f"{build}: pass")
+
+
+if __name__ == "__main__":
+    main()
