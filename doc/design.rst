@@ -91,7 +91,7 @@ entries into records and packs them into beats at the queue's ring tail, and
 ``rsy_cand_axi`` forms bursts (closed at 16 beats, 4 KB, the ring end, the job
 end, or when nothing is left to pack), counts each job's outstanding bursts and
 writes the completion record. ``rsy_cand_credit`` keeps each queue's ring
-reservation. ``cand_q_reserve_ok`` is held low for three cycles after a
+reservation. ``cand_q_reserve_ok`` is held low for four cycles after a
 dispatch and after any change of the quota, ring size or ``CAND_HEAD``, so a
 second dispatch never sees a stale value. ``rsy_regs`` is the APB bank. It
 decodes the address, holds the global registers and counters, and leaves each
