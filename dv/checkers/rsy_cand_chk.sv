@@ -6,7 +6,8 @@ module rsy_cand_chk #(
   parameter int DW = 512,
   parameter int SW = 64,
   parameter int DEPTH = 64,
-  parameter int MAX_OUTSTANDING = 16
+  parameter int MAX_OUTSTANDING = 16,
+  parameter int IDXW = 3
 ) (
   input logic clk,
   input logic rst_n,
@@ -52,7 +53,13 @@ module rsy_cand_chk #(
   input logic aw_slot,
   input logic b_cmpl,
   input logic b_slot,
-  input logic [IDW-1:0] axi_bid
+  input logic [IDW-1:0] axi_bid,
+  input logic [1:0] pack_position,
+  input logic [1:0] pack_index,
+  input logic [2:0] pack_used,
+  input logic [2:0] pack_left,
+  input logic [2:0] pack_pick_base,
+  input logic [3:0] pack_end
 );
 
   wire aw_fire = axi_awvalid && axi_awready;
@@ -195,6 +202,21 @@ module rsy_cand_chk #(
     end
   end
 
+  // the packer's own copy of the beat position follows the current queue's ring index
+  localparam int RPB_W = (SW / 16 == 4) ? 2 : 1;
+  a_pack_position :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pack_position[RPB_W-1:0] == pack_index[RPB_W-1:0]);
+  // and its record selects follow the records used and left
+  wire [2:0] position_wide = 3'(pack_position[RPB_W-1:0]);
+  wire [2:0] pick_base = pack_used - position_wide;
+  a_pack_pick_base :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pack_pick_base[IDXW-1:0] == pick_base[IDXW-1:0]);
+  a_pack_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pack_end == 4'(position_wide) + 4'(pack_left));
+
   a_completion_after_responses :
   assert property (@(posedge clk) disable iff (!rst_n)
     aw_fire && aw_cmpl |-> candidate_bursts[aw_slot] == 0);
@@ -211,7 +233,8 @@ bind rsy_cand rsy_cand_chk #(
   .IDW(RSY_AXI_IDW),
   .AW (RSY_AXI_AW),
   .DW (RSY_AXI_DW),
-  .SW (RSY_AXI_SW)
+  .SW (RSY_AXI_SW),
+  .IDXW((RSY_LEVELS > 4) ? 3 : 2)
 ) u_rsy_cand_chk (
   .clk               (clk),
   .rst_n             (rst_n),
@@ -257,5 +280,11 @@ bind rsy_cand rsy_cand_chk #(
   .aw_slot           (u_axi.aw_slot_q),
   .b_cmpl            (u_axi.b_cmpl),
   .b_slot            (u_axi.b_slot),
-  .axi_bid           (axi_bid)
+  .axi_bid           (axi_bid),
+  .pack_position     (2'(u_pack.position)),
+  .pack_index        (u_pack.index[1:0]),
+  .pack_used         (u_pack.cur_used_q),
+  .pack_left         (u_pack.cur_left_q),
+  .pack_pick_base    (3'(u_pack.pick_base_q)),
+  .pack_end          (u_pack.cur_end_q)
 );

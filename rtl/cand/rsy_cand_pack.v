@@ -30,12 +30,14 @@ module rsy_cand_pack (
   localparam CW = 3;
   localparam IDX_W = (LV > 4) ? 3 : 2;
   localparam REC_W = 8 * RSY_REC_BYTES;
+  localparam SLOT_W = CW + RSY_SUM_W + RSY_BIN_W;
   localparam BEAT_W = RSY_AXI_DW + RSY_AXI_SW;
   localparam integer BEAT_SHIFT = (RSY_AXI_SW == 64) ? 6 : 5;
   localparam ENTRY_W = 1 + RSY_BIN_W + LV + LV * RSY_SUM_W + 1;
   localparam BURST_W = RSY_AXI_AW + 4 + RSY_QW + 1 + 1 + 1;
   localparam [4:0] MAX_BEATS = 5'd16;
   localparam [CW-1:0] RPB_COUNT = RPB;
+  localparam [CW:0] RPB_END = RPB;
   localparam ADDR_SPLIT = 20;
 
   input wire clk;
@@ -73,8 +75,8 @@ module rsy_cand_pack (
 
   // partial beat and ring indices
   reg part_valid_q;
-  reg [RSY_AXI_DW-1:0] part_data_q;
-  reg [RSY_AXI_SW-1:0] part_strb_q;
+  reg [RPB*SLOT_W-1:0] part_data_q;
+  reg [RPB-1:0] part_fill_q;
   reg [RSY_CPTR_W-1:0] write_index_q[0:QN-1];
   reg [JS-1:0] job_started_q;
   reg [RSY_CPTR_W-1:0] job_first_q[0:JS-1];
@@ -159,12 +161,22 @@ module rsy_cand_pack (
   wire [RSY_QW-1:0] queue;
   wire [RSY_CPTR_W-1:0] index;
   wire [RPB_W-1:0] position;
-  reg [RPB_W-1:0] position_pick;
+  reg [RPB_W-1:0] position_q;
+  wire [RPB_W-1:0] position_next;
+  wire [RPB_W-1:0] position_after;
+  wire [RPB_W-1:0] position_load;
+  wire [CW-1:0] used_next;
+  wire [CW-1:0] left_next;
+  reg [IDX_W-1:0] pick_base_q;
+  reg [CW:0] cur_end_q;
+  wire [CW:0] merge_limit;
+  wire [RPB_W-1:0] next_queue_position;
   wire [CW-1:0] records_left;
   wire [CW-1:0] beat_room;
   wire [CW-1:0] place;
   wire [CW-1:0] room_after;
   wire merge;
+  wire merge_ready;
   wire [CW-1:0] merge_place;
   wire merge_done;
   wire [CW-1:0] total_place;
@@ -176,8 +188,8 @@ module rsy_cand_pack (
   wire step;
   wire emit_beat;
   wire emit_token;
-  reg [RSY_AXI_DW-1:0] merged_data;
-  reg [RSY_AXI_SW-1:0] merged_strb;
+  reg [RPB*SLOT_W-1:0] merged_data;
+  reg [RPB-1:0] merged_fill;
 
   assign queue = cur_queue_q;
   assign beam = sched_slot_beam[cur_slot_q*RSY_BEAM_W+:RSY_BEAM_W];
@@ -188,26 +200,17 @@ module rsy_cand_pack (
   assign records_left = cur_left_q;
   assign beat_room = RPB_COUNT - {{(CW - RPB_W) {1'b0}}, position};
   assign place = (records_left < beat_room) ? records_left : beat_room;
-  assign entry_done = (records_left == place);
+  assign entry_done = (cur_end_q <= RPB_END);
   assign step = cur_valid_q && pack_enable;
 
-  // The position in the beat starts the placement, so it is read through a one-hot
-  // copy of the queue number that drives nothing else.
-  integer select_queue;
-  always @(*) begin
-    position_pick = {RPB_W{1'b0}};
-    for (select_queue = 0; select_queue < QN; select_queue = select_queue + 1) begin
-      if (cur_select_q[select_queue]) begin
-        position_pick = position_pick | write_index_q[select_queue][RPB_W-1:0];
-      end
-    end
-  end
-
-  assign position = position_pick;
+  // The position in the beat starts the placement, so the current queue's position
+  // is kept in a flop of its own beside write_index_q.
+  assign position = position_q;
 
   // the next entry of the same job fills the rest of the beat in the same cycle
   assign room_after = beat_room - place;
-  assign merge = step && entry_done && !cur_last_q && (room_after != {CW{1'b0}}) && next_valid_q;
+  assign merge_ready = (cur_end_q < RPB_END) && !cur_last_q && next_valid_q;
+  assign merge = step && merge_ready;
   assign merge_place = !merge ? {CW{1'b0}} : (next_total_q < room_after) ? next_total_q : room_after;
   assign merge_done = merge && (next_total_q == merge_place);
   assign total_place = place + merge_place;
@@ -226,24 +229,23 @@ module rsy_cand_pack (
   reg [RSY_SUM_W-1:0] pick_sum;
   reg [RSY_BIN_W-1:0] pick_bin;
   wire [CW-1:0] position_wide;
-  wire [CW-1:0] position_end;
-  wire [CW-1:0] merge_end;
 
+  // The beat is read only after a step, so the slot selects leave the step out and
+  // work from the end of the current entry, position plus records left, in cur_end_q.
   assign position_wide = {{(CW - RPB_W) {1'b0}}, position};
-  assign position_end = position_wide + place;
-  assign merge_end = position_end + merge_place;
+  assign merge_limit = cur_end_q + {1'b0, next_total_q};
 
   always @(*) begin
-    merged_data = part_valid_q ? part_data_q : {RSY_AXI_DW{1'b0}};
-    merged_strb = part_valid_q ? part_strb_q : {RSY_AXI_SW{1'b0}};
+    merged_data = part_data_q;
+    merged_fill = part_valid_q ? part_fill_q : {RPB{1'b0}};
     for (slot_position = 0; slot_position < RPB; slot_position = slot_position + 1) begin
-      pick = cur_used_q[IDX_W-1:0] + slot_position[IDX_W-1:0] - position_wide[IDX_W-1:0];
-      merge_pick = slot_position[IDX_W-1:0] - position_end[IDX_W-1:0];
+      pick = pick_base_q + slot_position[IDX_W-1:0];
+      merge_pick = slot_position[IDX_W-1:0] - cur_end_q[IDX_W-1:0];
       pick_level = {CW{1'b0}};
       pick_sum = {RSY_SUM_W{1'b0}};
       pick_bin = cur_bin_q;
       for (record_index = 0; record_index < LV; record_index = record_index + 1) begin
-        if (slot_position[CW-1:0] < position_end) begin
+        if (slot_position[CW:0] < cur_end_q) begin
           if (pick == record_index[IDX_W-1:0]) begin
             pick_level = cur_level_q[record_index];
             pick_sum   = cur_sum_q[record_index];
@@ -254,26 +256,44 @@ module rsy_cand_pack (
           pick_bin   = next_bin_q;
         end
       end
-      if ((slot_position[CW-1:0] >= position_wide) && (slot_position[CW-1:0] < merge_end)) begin
-        merged_data[slot_position*REC_W+:REC_W] = {
-          21'd0,
-          pick_level,
-          4'd0,
-          {(4 - RSY_QW) {1'b0}},
-          queue,
-          dm,
-          beam,
-          {(32 - RSY_SUM_W) {1'b0}},
-          pick_sum,
-          {(32 - RSY_BIN_W) {1'b0}},
-          pick_bin
-        };
-        merged_strb[slot_position*RSY_REC_BYTES+:RSY_REC_BYTES] = {RSY_REC_BYTES{1'b1}};
+      if ((slot_position[CW-1:0] >= position_wide)
+          && ((slot_position[CW:0] < cur_end_q) || (merge_ready && (slot_position[CW:0] < merge_limit)))) begin
+        merged_data[slot_position*SLOT_W+:SLOT_W] = {pick_level, pick_sum, pick_bin};
+        merged_fill[slot_position] = 1'b1;
       end
     end
   end
 
   assign next_pop = next_valid_q && (!cur_valid_q || (step && entry_done));
+
+  // position of the current queue after this cycle, and of the next entry's queue
+  assign position_next = position + total_place[RPB_W-1:0];
+  assign position_after = regs_q_cand_reset[queue] ? {RPB_W{1'b0}}
+                        : !step ? position_q
+                        : beat_full ? {RPB_W{1'b0}} : position_next;
+  assign next_queue_position = write_index_q[next_queue][RPB_W-1:0];
+
+  assign position_load = !(next_pop && (next_queue != queue)) ? position_after
+                       : regs_q_cand_reset[next_queue] ? {RPB_W{1'b0}} : next_queue_position;
+
+  // The record selects of the placement and the end of the current entry are kept
+  // in flops too, so their wide fan-out starts at the clock edge.
+  assign used_next = next_pop ? merge_place
+                   : (step && !entry_done) ? cur_used_q + place : cur_used_q;
+  assign left_next = next_pop ? next_total_q - merge_place
+                   : (step && !entry_done) ? cur_left_q - place : cur_left_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      position_q <= {RPB_W{1'b0}};
+      pick_base_q <= {IDX_W{1'b0}};
+      cur_end_q <= {(CW + 1) {1'b0}};
+    end else begin
+      position_q <= position_load;
+      pick_base_q <= used_next[IDX_W-1:0] - {{(IDX_W - RPB_W) {1'b0}}, position_load};
+      cur_end_q <= {{(CW + 1 - RPB_W) {1'b0}}, position_load} + {1'b0, left_next};
+    end
+  end
 
   // expansion state
   always @(posedge clk or negedge rst_n) begin
@@ -295,14 +315,11 @@ module rsy_cand_pack (
         cur_select_q <= {{(QN - 1) {1'b0}}, 1'b1} << next_queue;
         cur_bin_q   <= next_bin_q;
         cur_last_q  <= next_last_q;
-        cur_used_q  <= merge_place;
-        cur_left_q  <= next_total_q - merge_place;
       end else if (step && entry_done) begin
         cur_valid_q <= 1'b0;
-      end else if (step) begin
-        cur_used_q <= cur_used_q + place;
-        cur_left_q <= cur_left_q - place;
       end
+      cur_used_q <= used_next;
+      cur_left_q <= left_next;
 
       if (step) begin
         part_valid_q <= !emit_beat && (part_valid_q || (total_place != 0));
@@ -319,7 +336,7 @@ module rsy_cand_pack (
     end
     if (step) begin
       part_data_q <= merged_data;
-      part_strb_q <= merged_strb;
+      part_fill_q <= merged_fill;
     end
   end
 
@@ -328,11 +345,9 @@ module rsy_cand_pack (
   generate
     for (queue_index = 0; queue_index < QN; queue_index = queue_index + 1) begin : g_index
       reg [RSY_CPTR_W-RPB_W-1:0] next_beat_q;
-      wire [RPB_W-1:0] next_position;
 
       // A full beat carries into the beat count. The count after it is kept in a flop
       // of its own, so that the placement only selects it and drives no carry chain.
-      assign next_position = position + total_place[RPB_W-1:0];
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -346,7 +361,7 @@ module rsy_cand_pack (
             write_index_q[queue_index] <= {next_beat_q, {RPB_W{1'b0}}};
             next_beat_q <= next_beat_q + 1'b1;
           end else begin
-            write_index_q[queue_index][RPB_W-1:0] <= next_position;
+            write_index_q[queue_index][RPB_W-1:0] <= position_next;
           end
         end
       end
@@ -375,8 +390,10 @@ module rsy_cand_pack (
   // emit stage
   reg emit_valid_q;
   reg emit_token_q;
-  reg [RSY_AXI_DW-1:0] emit_data_q;
-  reg [RSY_AXI_SW-1:0] emit_strb_q;
+  reg [RPB*SLOT_W-1:0] emit_data_q;
+  reg [RPB-1:0] emit_fill_q;
+  reg [RSY_BEAM_W-1:0] emit_beam_q;
+  reg [RSY_DM_W-1:0] emit_dm_q;
   reg [RSY_QW-1:0] emit_queue_q;
   reg emit_slot_q;
   reg [RSY_CPTR_W-1:0] emit_ring_q;
@@ -430,7 +447,41 @@ module rsy_cand_pack (
 
   always @(posedge clk) begin
     emit_data_q <= merged_data;
-    emit_strb_q <= merged_strb;
+    emit_fill_q <= merged_fill;
+    emit_beam_q <= beam;
+    emit_dm_q   <= dm;
+  end
+
+  // Records travel compact up to here and are laid out in the AXI beat on the way to
+  // the address stage, so the placement selects drive as few bits as possible.
+  reg [RSY_AXI_DW-1:0] emit_beat_data;
+  reg [RSY_AXI_SW-1:0] emit_beat_strb;
+  reg [CW-1:0] slot_level;
+  reg [RSY_SUM_W-1:0] slot_sum;
+  reg [RSY_BIN_W-1:0] slot_bin;
+
+  always @(*) begin
+    emit_beat_data = {RSY_AXI_DW{1'b0}};
+    emit_beat_strb = {RSY_AXI_SW{1'b0}};
+    for (slot_position = 0; slot_position < RPB; slot_position = slot_position + 1) begin
+      {slot_level, slot_sum, slot_bin} = emit_data_q[slot_position*SLOT_W+:SLOT_W];
+      if (emit_fill_q[slot_position]) begin
+        emit_beat_data[slot_position*REC_W+:REC_W] = {
+          21'd0,
+          slot_level,
+          4'd0,
+          {(4 - RSY_QW) {1'b0}},
+          emit_queue_q,
+          emit_dm_q,
+          emit_beam_q,
+          {(32 - RSY_SUM_W) {1'b0}},
+          slot_sum,
+          {(32 - RSY_BIN_W) {1'b0}},
+          slot_bin
+        };
+        emit_beat_strb[slot_position*RSY_REC_BYTES+:RSY_REC_BYTES] = {RSY_REC_BYTES{1'b1}};
+      end
+    end
   end
 
   // address stage
@@ -491,8 +542,8 @@ module rsy_cand_pack (
 
   always @(posedge clk) begin
     if (emit_valid_q) begin
-      addr_data_q <= emit_data_q;
-      addr_strb_q <= emit_strb_q;
+      addr_data_q <= emit_beat_data;
+      addr_strb_q <= emit_beat_strb;
     end
   end
 
