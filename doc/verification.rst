@@ -570,6 +570,87 @@ coverage data, so the figures come from the other 85.
      - 63 of 63
      - 63 of 63
 
+Netlist checks
+==============
+
+The netlists of both builds are checked against the RTL by three targets that
+run outside CI. Each takes the build as ``BUILD=large`` or ``BUILD=small`` and
+the netlist as ``NETLIST``, which defaults to the synthesized netlist of that
+build (``build/synth/rsy_top.v`` or ``build/synth-small/rsy_top.v``) and can be
+set to a routed netlist. In simulation the netlist runs with the ASAP7 cell
+models without their timing, every register starts unknown, and the RAM macros
+use the behavioural models of ``rtl/macros/``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 45 35
+
+   * - Target
+     - Runs
+     - Passes when
+   * - ``make eqcheck``
+     - The equivalence checker on the netlist and a reference elaborated from
+       the build's file list, with the stage files that synthesis writes as
+       hints
+     - The checker proves the two equal. A difference, an undecided proof, a
+       time-out (``EQ_BUDGET``, 3600 s) or a missing input fails
+   * - ``make gate-test``
+     - ``all_sums`` and ``random_spectra`` (``GATE_TESTS``) in ``rsy_tb``
+       with the netlist in place of the RTL
+     - Every test ends with its pass line and a zero exit, so every record,
+       completion record and counter matched the reference model
+   * - ``make gate-reset``
+     - ``rsy_reset_tb`` (``dv/gate/``): ``rst_n`` low from time 0 for 6
+       cycles with both buses idle and no queue enabled, then 2 cycles of
+       synchronized reset and 400 cycles after it
+     - No AXI VALID or READY output, ``apb_pready``, ``apb_pslverr`` or
+       ``irq`` is unknown half a cycle after any clock edge of the run
+
+The bound checkers and ``rsy_cover`` read RTL internals, so the netlist file
+lists (``dv/gate/``) leave them out. They also define ``RSY_NETLIST``, which
+drops the parts of ``rsy_tb`` that read nets inside ``u_dut``: the job timing,
+``back_to_back_w``, ``random_init``, and the queue, random and mutant tests.
+The assertions of ``rsy_tb`` on the ports stay.
+
+The equivalence reference is elaborated from the tree the target runs in, so a
+routed netlist is checked in a tree at the RTL revision that was laid out,
+with that revision's synthesis stage files. Pulses on the clock and reset nets
+are outside this check (see ``tools/README.rst``).
+Both the equivalence check and ``gate-test`` fail on a copy of the small
+synthesized netlist in which 20 XOR cells were deliberately changed to XNOR.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Command
+     - Netlist
+     - Result
+   * - ``make eqcheck BUILD=large``
+     - Synthesized
+     - Equivalent (4 min 45 s on 2 threads)
+   * - ``make eqcheck BUILD=small``
+     - Synthesized
+     - Equivalent (2 min 36 s)
+   * - ``make eqcheck BUILD=large NETLIST=...``
+     - Routed
+     - Equivalent (1 min 13 s)
+   * - ``make eqcheck BUILD=small NETLIST=...``
+     - Routed
+     - Equivalent (1 min 8 s)
+   * - ``make gate-test BUILD=large``
+     - Synthesized and routed
+     - Pass: ``all_sums`` 20480 records, ``random_spectra`` 1007 records
+   * - ``make gate-test BUILD=small``
+     - Synthesized and routed
+     - Pass: ``all_sums`` 8192 records, ``random_spectra`` 371 records
+   * - ``make gate-reset BUILD=large``
+     - Synthesized and routed
+     - Pass: 408 cycles, every control output known
+   * - ``make gate-reset BUILD=small``
+     - Synthesized and routed
+     - Pass: 408 cycles, every control output known
+
 Open items
 ==========
 
