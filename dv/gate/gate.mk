@@ -1,6 +1,5 @@
 # netlist checks of one build, included by the Makefile
 
-BUILD ?= large
 GATE_SYNTH_DIR = $(BUILD_DIR)/$(if $(filter small,$(BUILD)),synth-small,synth)
 NETLIST ?= $(GATE_SYNTH_DIR)/rsy_top.v
 EQ_STAGES ?= $(GATE_SYNTH_DIR)/stages
