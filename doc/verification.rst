@@ -183,11 +183,14 @@ Verilator.
        per-interval quota. 1% of descriptor slots answer the completion write
        with an error
    * - Queue controls
-     - Disable and enable, drain, abort, ring move (mostly with nothing
-       posted), each about once in 170 host actions, at any time
+     - Disable and enable, drain and abort in 0.6% of host actions each, at
+       any time. Ring moves in 0.4%, taken only one time in five while
+       descriptors are posted
    * - Host service
-     - Every 4 to 300 cycles (70% of queues) or 4 to 3,000 cycles. Now and
-       then ``CAND_HEAD`` is held back for 1,000 to 30,000 cycles
+     - A host action follows a wait of 4 cycles up to the queue's limit,
+       which is 20 to 300 cycles for 70% of queues and 500 to 3,000 for the
+       rest. Posting takes 30% of actions and service 67%. In 0.8% of actions
+       ``CAND_HEAD`` is held back for 1,000 to 30,000 cycles
    * - Memory
      - Read latency 200 to 450 cycles throughout. R stalls of 20 to 1,500
        cycles, B latency of up to 1,500 cycles, and AR, AW and W ready rates
