@@ -294,8 +294,76 @@ by a limit of 300,000 cycles on every wait for a status bit.
 
 ``make regress SEEDS=N JOBS=J`` runs N seeds per build, starting at seed 1000
 (``SEED_BASE``), J at a time. It prints a line per run and ends with one
-summary line that counts the runs of each build. It fails when a run fails that is not listed in
-``dv/tests/known_failures.list``, which can name one seed with ``seed=N``.
+summary line that counts the runs of each build. It fails when a run fails
+that is not listed in ``dv/tests/known_failures.list``, which can name one seed
+with ``seed=N``.
+
+``make regress SEEDS=200 JOBS=3`` ran seeds 1000 to 1199 of each build with
+this result:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Runs
+     - Passed
+     - Failed
+     - Known failures
+   * - large
+     - 200
+     - 200
+     - 0
+     - 0
+   * - small
+     - 200
+     - 200
+     - 0
+     - 0
+
+.. list-table::
+   :header-rows: 1
+
+   * - Totals of those runs
+     - Large
+     - Small
+   * - Jobs completed
+     - 13,021
+     - 11,134
+   * - OK, INVALID, READ_ERROR, WRITE_ERROR, ABORTED
+     - 8,630, 1,874, 659, 421, 1,307
+     - 7,302, 1,635, 583, 330, 1,184
+   * - Completion writes that answered an error
+     - 130
+     - 100
+   * - Records checked
+     - 1,595,797
+     - 1,121,248
+   * - Records dropped per spectrum, per interval
+     - 10,851,702, 1,227,146
+     - 6,969,090, 956,421
+   * - Aborts, with spectrum bursts of the queue outstanding, with writes
+       outstanding
+     - 4,979, 833, 243
+     - 2,503, 832, 221
+   * - Drains, disables, ring moves
+     - 4,891, 5,004, 717
+     - 2,387, 2,462, 381
+   * - Halts on a descriptor read error, on a completion write error
+     - 157, 128
+     - 118, 97
+   * - Posted descriptors discarded by a ring move
+     - 6,193
+     - 4,960
+   * - Dispatches checked against the wait bound, left out
+     - 6,124, 6,897
+     - 5,160, 5,974
+   * - Queues checked against the per-interval quota, left out after a lost
+       completion
+     - 310, 2
+     - 162, 2
+   * - Cycles simulated
+     - 27,961,852
+     - 26,017,336
 
 Cover points
 ============
