@@ -326,44 +326,44 @@ this result:
    * - Totals of those runs
      - Large
      - Small
-   * - Jobs completed
-     - 13,021
-     - 11,134
+   * - Jobs completed, including lost completions
+     - 13,039
+     - 11,176
    * - OK, INVALID, READ_ERROR, WRITE_ERROR, ABORTED
-     - 8,630, 1,874, 659, 421, 1,307
-     - 7,302, 1,635, 583, 330, 1,184
+     - 8,656, 1,870, 657, 416, 1,310
+     - 7,292, 1,636, 589, 359, 1,199
    * - Completion writes that answered an error
      - 130
-     - 100
+     - 101
    * - Records checked
-     - 1,595,797
-     - 1,121,248
+     - 1,578,795
+     - 1,098,778
    * - Records dropped per spectrum, per interval
-     - 10,851,702, 1,227,146
-     - 6,969,090, 956,421
+     - 10,862,091, 1,221,449
+     - 6,734,739, 1,049,065
    * - Aborts, with spectrum bursts of the queue outstanding, with writes
        outstanding
-     - 4,979, 833, 243
-     - 2,503, 832, 221
+     - 5,010, 837, 250
+     - 2,491, 848, 218
    * - Drains, disables, ring moves
-     - 4,891, 5,004, 717
-     - 2,387, 2,462, 381
+     - 4,916, 5,045, 718
+     - 2,394, 2,432, 376
    * - Halts on a descriptor read error, on a completion write error
-     - 157, 128
-     - 118, 97
+     - 152, 128
+     - 121, 98
    * - Posted descriptors discarded by a ring move
-     - 6,193
-     - 4,960
+     - 6,175
+     - 4,918
    * - Dispatches checked against the wait bound, left out
-     - 6,124, 6,897
-     - 5,160, 5,974
+     - 6,129, 6,910
+     - 5,133, 6,043
    * - Queues checked against the per-interval quota, left out after a lost
        completion
      - 310, 2
-     - 162, 2
+     - 161, 3
    * - Cycles simulated
-     - 27,961,852
-     - 26,017,336
+     - 28,124,277
+     - 25,940,181
 
 Cover points
 ============
