@@ -687,8 +687,10 @@ The equivalence reference is elaborated from the tree the target runs in, so a
 routed netlist is checked in a tree at the RTL revision that was laid out,
 with that revision's synthesis stage files. Pulses on the clock and reset nets
 are outside this check (see ``tools/README.rst``).
-Both the equivalence check and ``gate-test`` fail on a copy of the small
-synthesized netlist in which 20 XOR cells were deliberately changed to XNOR.
+On 2 threads each equivalence run took between 1 and 5 minutes, depending on
+the load of the machine. Both the equivalence check and ``gate-test`` fail on
+a copy of the small synthesized netlist in which 20 XOR cells were
+deliberately changed to XNOR.
 
 .. list-table::
    :header-rows: 1
@@ -699,16 +701,16 @@ synthesized netlist in which 20 XOR cells were deliberately changed to XNOR.
      - Result
    * - ``make eqcheck BUILD=large``
      - Synthesized
-     - Equivalent (4 min 45 s on 2 threads)
+     - Equivalent
    * - ``make eqcheck BUILD=small``
      - Synthesized
-     - Equivalent (2 min 36 s)
+     - Equivalent
    * - ``make eqcheck BUILD=large NETLIST=...``
      - Routed
-     - Equivalent (1 min 13 s)
+     - Equivalent
    * - ``make eqcheck BUILD=small NETLIST=...``
      - Routed
-     - Equivalent (1 min 8 s)
+     - Equivalent
    * - ``make gate-test BUILD=large``
      - Synthesized and routed
      - Pass: ``all_sums`` 20480 records, ``random_spectra`` 1007 records
