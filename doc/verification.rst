@@ -206,7 +206,8 @@ complete exactly once, in ring order.
 The scoreboard checks each completion as follows. A job is aborted when it was
 dispatched no later than three cycles after the QCTRL write and its completion
 response came after the write. The three cycles allow for the write to reach
-the scheduler.
+the scheduler. A completion counts as issued in the cycle its AW is first
+offered, since its record is fixed from then on.
 
 .. list-table::
    :header-rows: 1

@@ -50,6 +50,8 @@ typedef struct {
 
 rsy_rand rnd;
 bit rnd_active = 0;
+longint unsigned rnd_aw_start;
+bit rnd_aw_waiting = 0;
 rnd_info_t rinfo[int unsigned];
 rsy_job rjob[int unsigned];
 int unsigned rnd_next_id = 1;
@@ -234,7 +236,10 @@ always @(posedge clk) begin
       end
     end
 
-    // writes at the port, B in AW order per ID
+    // writes at the port, B in AW order per ID. A completion counts as issued when its AW is
+    // first offered, because its record is fixed from then on.
+    if (axi_awvalid === 1'b1 && !rnd_aw_waiting) rnd_aw_start = cycles;
+    rnd_aw_waiting = axi_awvalid === 1'b1 && axi_awready !== 1'b1;
     if (axi_awvalid === 1'b1 && axi_awready === 1'b1 && axi_awid < QUEUES) begin
       automatic rnd_aw_t aw;
       aw.address = axi_awaddr;
@@ -242,7 +247,7 @@ always @(posedge clk) begin
       rq_aw[axi_awid].push_back(aw);
       rq_last_aw[axi_awid] = cycles;
       if (aw.completion) begin
-        rq_completion_aw[axi_awid].push_back(cycles);
+        rq_completion_aw[axi_awid].push_back(rnd_aw_start);
         rq_completion_address[axi_awid].push_back(axi_awaddr);
       end
     end
