@@ -97,10 +97,12 @@ Checks
 ``syn/pnr/signoff.tcl`` runs at the end of the flow, on the extracted layout,
 and writes ``6_signoff.rpt`` with the worst and total negative setup and hold
 slack of each corner, the area and utilization, the cell count and the routed
-nets. ``syn/pnr/report.py`` reads that report, the router's violation count and
-its DRC report, and the final SDC. It fails when a report, a section or a
-figure is missing, and when the layout does not pass. A layout passes when
-every signal net is routed, the router leaves no DRC violation, the setup and
+nets. A check of the routed metal then counts opens, dead ends and loops
+(``6_wiring.rpt``). ``syn/pnr/report.py`` reads these two reports, the router's
+violation count and its DRC report, and the final SDC. It fails when a report,
+a section or a figure is missing, and when the layout does not pass. A layout
+passes when every signal net is routed with no wiring fault, the router leaves
+no DRC violation, the setup and
 hold slack is not negative at either corner and the final SDC holds no reset
 exception. A run that takes longer than ``LAYOUT_TIMEOUT`` (3600 s) fails.
 

@@ -6,6 +6,7 @@ LAYOUT_SYNTH ?= 1
 
 LAYOUT_WORK = $(BUILD_DIR)/pnr/$(BUILD)
 LAYOUT_RESULTS = $(LAYOUT_WORK)/results/asap7/rsy_top/base
+LAYOUT_REPORTS = $(LAYOUT_WORK)/reports/asap7/rsy_top/base
 LAYOUT_SYNTH_TARGET = $(if $(filter large,$(BUILD)),synth,synth-small)
 LAYOUT_FINAL = v sdc def spef gds odb
 
@@ -27,6 +28,8 @@ pnr: tool-check
 	if [ $$status -eq 124 ]; then echo "pnr $(BUILD): no layout within $(LAYOUT_TIMEOUT) s" >&2; fi; \
 	if [ $$status -ne 0 ]; then tail -20 $(LAYOUT_WORK)/flow.log >&2; exit 1; fi
 	for kind in $(LAYOUT_FINAL); do cp $(LAYOUT_RESULTS)/6_final.$$kind $(LAYOUT_WORK)/rsy_top.$$kind; done
+	LAYOUT_DB=$(LAYOUT_WORK)/rsy_top.odb LAYOUT_WIRING_REPORT=$(LAYOUT_REPORTS)/6_wiring.rpt \
+	  $(PNR_WIRING) >$(LAYOUT_WORK)/wiring.log 2>&1 || { tail -5 $(LAYOUT_WORK)/wiring.log >&2; exit 1; }
 	$(MAKE) --no-print-directory pnr-report BUILD=$(BUILD)
 
 pnr-report:

@@ -61,6 +61,9 @@ def main():
     if listed != drc:
         fail(f"{route_log_path} gives {drc} violations, {drc_report_path} lists {listed}")
 
+    wiring_path = reports / "6_wiring.rpt"
+    wiring = int(figure(read(wiring_path), r"^wiring faults ([0-9]+)$", wiring_path))
+
     # the reset exception of synthesis must be gone after the clock tree
     final_sdc_path = results / "6_final.sdc"
     reset_timed = not re.search(r"set_false_path.*rst_sync_n", read(final_sdc_path))
@@ -69,7 +72,7 @@ def main():
         if not re.search(rf"^{group} group .*\n(.*\n)*?.*-?[0-9.]+ \((MET|VIOLATED)\)", reset_paths, re.MULTILINE):
             fail(f"no {group} check through rst_sync_n in {signoff_path}")
 
-    print(f"{build}: routed nets {routed} of {nets}, DRC violations {drc}")
+    print(f"{build}: routed nets {routed} of {nets}, DRC violations {drc}, wiring faults {wiring}")
     print(f"{build}: area {area:.0f} um2, utilization {utilization:.0f}%, "
           f"{cells} cells and {macros} macros")
     print(f"{build}: reset recovery and removal timed: {'yes' if reset_timed else 'no'}")
@@ -83,6 +86,8 @@ def main():
         misses.append(f"{nets - routed} nets unrouted")
     if drc:
         misses.append(f"{drc} DRC violations")
+    if wiring:
+        misses.append(f"{wiring} wiring faults")
     if not reset_timed:
         misses.append("reset exception still in the final SDC")
     for (corner, check), (wns, _) in timing.items():
