@@ -122,29 +122,32 @@ slack.
      - large
      - small
    * - Setup WNS, TNS at WC
-     - 293.1, 0.0
-     - 259.2, 0.0
+     - 435.1, 0.0
+     - 358.3, 0.0
    * - Hold WNS, TNS at WC
-     - 38.4, 0.0
-     - 37.3, 0.0
+     - 46.2, 0.0
+     - 46.8, 0.0
    * - Setup WNS, TNS at BC
-     - 1018.2, 0.0
-     - 961.8, 0.0
+     - 1072.7, 0.0
+     - 1024.2, 0.0
    * - Hold WNS, TNS at BC
-     - 15.7, 0.0
-     - 14.2, 0.0
+     - 14.3, 0.0
+     - 15.3, 0.0
    * - Area, utilization
-     - 93,385 um2, 47%
-     - 47,998 um2, 47%
+     - 93,235 um2, 47%
+     - 48,005 um2, 47%
    * - Cells (macros)
-     - 278,375 (44)
-     - 143,910 (23)
+     - 275,277 (44)
+     - 143,257 (23)
    * - Router DRC violations
      - 0
      - 0
+   * - Wiring faults
+     - 0
+     - 0
    * - Routed nets
-     - 293,127 of 293,127
-     - 151,286 of 151,286
+     - 290,015 of 290,015
+     - 150,626 of 150,626
 
 Outputs
 =======
