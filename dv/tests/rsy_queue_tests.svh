@@ -1027,7 +1027,7 @@ task automatic test_quota_interval();
         longint slot_window;
         if (hits[i].queue != q) continue;
         if (index >= interval_flags[q].size()) break;
-        slot_window = (longint'(hits[i].cycle) + delta - longint'(written)) / INTERVAL_CYCLES;
+        slot_window = (longint'(hits[i].cycle) + delta - longint'(written)) / longint'(INTERVAL_CYCLES);
         if (slot_window != window) begin
           window = slot_window;
           count = 0;
@@ -1056,7 +1056,7 @@ task automatic test_quota_interval();
     foreach (hits[i]) begin
       longint slot_window;
       if (hits[i].queue != q || index >= interval_flags[q].size()) continue;
-      slot_window = (longint'(hits[i].cycle) + found_delta - longint'(written)) / INTERVAL_CYCLES;
+      slot_window = (longint'(hits[i].cycle) + found_delta - longint'(written)) / longint'(INTERVAL_CYCLES);
       if (slot_window != window) begin
         if (count == interval_quota[q]) full++;
         window = slot_window;
