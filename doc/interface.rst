@@ -434,7 +434,12 @@ Writing 1 to ``QCTRL.ABORT`` aborts the queue:
   back to the oldest undispatched descriptor, so fetching resumes there when
   the queue is enabled again. Abort does not cancel posted descriptors.
 * a job of the queue in a job slot ends with status ABORTED. From the abort on
-  none of its records is accepted, and records already written stand.
+  none of its records is accepted, and records already written stand. The
+  status is taken in the cycle before the job's completion record address is
+  first offered on AW, and an abort reaches it from the second cycle after the
+  cycle in which its QCTRL write has PREADY high. A job whose completion
+  address is first offered no more than two cycles after that PREADY cycle
+  therefore completes as if it had not been aborted.
 * a dispatch of the queue in the same cycle does not happen.
 * a descriptor read still outstanding is marked stale and its data is dropped
   when it returns.
