@@ -14,7 +14,7 @@ One configuration (``syn/pnr/config.mk``) and one constraints file
 the netlist, and every other setting is shared. Every stage of the flow is
 redone on each run, in ``build/pnr/BUILD/``. On four cores of a shared
 machine a run of the flow took about 5 minutes for the small build and 5 to 20
-minutes for the large one, in up to 4 GB.
+minutes for the large one, in about 4 GB.
 
 Macros
 ======
