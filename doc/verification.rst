@@ -116,6 +116,19 @@ Features and tests
        completion status, ABORT_DONE and its interrupt, and the next
        descriptor read. The test fails unless one abort reached the
        scheduler (``cand_q_abort``) in the calibrated dispatch cycle
+   * - Abort whose PREADY cycle falls in each of the 12 cycles before and
+       after the first AWVALID of its job's completion record, and in that
+       cycle itself (Queue controls)
+     - ``abort_at_completion``
+     - Each trial replays a calibration run from reset. The memory holds the
+       job's record responses for 40 cycles, so every record is written
+       before the sweep window. Status ABORTED exactly when PREADY is three or
+       more cycles before the trial's first AWVALID, with the other words as
+       calibrated and the charge no higher, otherwise the completion words
+       and AWVALID cycle as calibrated. ABORT_DONE not before the completion
+       response, its interrupt, re-enable and the next descriptor read, and
+       the other queue's job as calibrated. The test fails unless both
+       outcomes occur, and prints the boundary as ``ABORT_BOUNDARY``
    * - Read errors on spectrum and descriptor beats, error B on candidate and
        completion writes (Errors)
      - ``read_error_cutoff`` (SLVERR, and DECERR with ``+DECERR``),

@@ -2838,8 +2838,12 @@ task automatic run_queue_test(string name, output bit found);
     "abort_completion_outstanding": test_abort_completion_outstanding();
     "interval_rewrite": test_interval_rewrite();
     "deficit_saturation": test_deficit_saturation();
-    default: run_corner_test(name, found);
+    default: begin
+      run_corner_test(name, found);
+      if (!found) run_abort_test(name, found);
+    end
   endcase
 endtask
 
 `include "rsy_corner_tests.svh"
+`include "rsy_abort_tests.svh"
