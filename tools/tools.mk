@@ -2,8 +2,10 @@ SIM_TOOL := poppy
 SYNTH_TOOL := gatesyn
 
 # simulator: compiles and runs in one call, keeping compiled images in a cache
-# folder so that every test of a build after the first reuses the same image
-SIM_RUN = $(SIM_TOOL) sim {files} --top {top} --seed {seed} --cache {cache} {options} {plusargs}
+# folder so that every test of a build after the first reuses the same image.
+# A fault that trips an assertion on every cycle would otherwise log gigabytes
+# before the watchdog, so the thousandth error ends the run.
+SIM_RUN = $(SIM_TOOL) sim {files} --top {top} --seed {seed} --cache {cache} --stop-after-errors 1000 {options} {plusargs}
 SIM_COMPILE = $(SIM_TOOL) sim --lint-only {files} --top {top}
 SIM_RANDOM_INIT = --two-state=random:{seed} --two-state-module rsy_top
 
