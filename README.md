@@ -8,6 +8,12 @@ local-maximum window, and writes candidate records and a completion record per
 spectrum back over the same port. Eight job queues (four in the small build)
 share the engine under deficit round-robin with per-queue candidate quotas.
 
+This is release 1.0. Both builds have every feature of the requirements, pass
+the top-level suite, the random regression, the proofs and the mutant table,
+and are laid out whole at 2222 ps (450 MHz) with no negative slack at either
+corner. No data corruption or hang is known. The known issues below are missed
+targets and limits of the checks.
+
 The RTL is Verilog-2005 and the testbench SystemVerilog. The specification is
 `doc/interface.rst`. The tool flow, and which tool runs each step, is described
 in `tools/README.rst`.
@@ -44,6 +50,7 @@ in `tools/README.rst`.
 | AXI data width | 512 | 256 |
 | Ring-pair RAMs (64 x 256) | 32 | 16 |
 | Outstanding spectrum bursts | 64 | 64 |
+| Clock | 2222 ps | 2222 ps |
 
 - Exact interpolation with round-to-nearest-even, nested levels, sums checked
   bit-exactly against a transaction-level model and within N/2 LSB of a float64
@@ -57,6 +64,7 @@ in `tools/README.rst`.
 - Errors contained to their job or queue (invalid descriptors, read and write
   errors, aborts), reported in completion records, status registers and
   per-queue interrupts.
+- APB register bank with 64-bit event counters and a C register header.
 
 ## Using it
 
@@ -64,78 +72,117 @@ The RTL is in `rtl/`, with one file list per build (`rtl/rsy_large.f`,
 `rtl/rsy_small.f`) and behavioural models of the RAM macros for simulation in
 `rtl/macros.f`. The register header for software is `sw/rsy_regs.h`. The
 testbench, models, checkers, proofs and mutant table are in `dv/`, the
-synthesis constraints in `syn/` and the documents in `doc/`:
-`doc/interface.rst` (specification), `doc/design.rst`, `doc/verification.rst`
-and `doc/design_review.rst`.
+synthesis constraints and the layout configuration in `syn/` and the documents
+in `doc/`: `doc/interface.rst` (specification), `doc/design.rst`,
+`doc/layout.rst`, `doc/verification.rst` and `doc/design_review.rst`.
 
 | Command | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on both builds, and the register header through the C compiler |
 | `make test` | Unit benches and the top-level suite on both builds in the simulator |
 | `make elab` | Synthesis elaboration of both builds: no latch, loop, undriven or multiply driven net |
-| `make formal` | The ring and scheduler proofs |
+| `make formal` | The ring, arbiter and scheduler proofs |
 | `make mutants` | Every deliberate test bug of `dv/mutants/mutants.tsv` against its test or proof |
 | `make coverage` | The top-level suite in Verilator: line, branch and cover-point coverage |
+| `make regress SEEDS=N` | N seeds per build of the random multi-queue test `random_queues` |
 | `make synth`, `make synth-small` | Full-size synthesis at 2222 ps on ASAP7 |
+| `make pnr BUILD=large`, `BUILD=small` | Synthesis and layout of one build at both corners, then `make pnr-report` |
+| `make pnr-report BUILD=...` | Routed nets, DRC, setup and hold WNS and TNS per corner, area and cells of a layout |
+| `make eqcheck BUILD=... [NETLIST=...]` | Equivalence of a netlist (synthesized by default, or the routed `build/pnr/BUILD/rsy_top.v`) with the RTL |
+| `make gate-test BUILD=... [NETLIST=...]` | `all_sums` and `random_spectra` on a netlist with the ASAP7 cell models |
+| `make gate-reset BUILD=... [NETLIST=...]` | A netlist started from X: every control output known through reset and after it |
 
 The test command, which `.ci/run` runs, is
-`make -k lint test elab formal mutants coverage`.
+`make -k lint test elab formal mutants coverage`. The layout, netlist and
+regression targets run outside CI.
 
 ## Measured results
 
+Slack is in ps at 2222 ps. WC is the slow corner and BC the fast one.
+
 | Figure | Target | Large | Small | Measured by |
 | --- | --- | --- | --- | --- |
-| Test runs (unit benches and top level) | all pass | 167 passed, 0 failed, 2 known failures | | `make test` |
+| Test runs (unit benches and top level) | all pass | 186 passed, 0 failed, 3 known failures | | `make test` |
+| Random multi-queue regression, seeds 1000 to 1199 | all pass | 200 of 200 passed | 200 of 200 passed | `make regress SEEDS=200 JOBS=3` |
 | Throughput, one 2^20-bin job (bins per cycle) | at least 0.95 | 0.9993 | 0.9990 | `make test` (`throughput`) |
 | Throughput, back-to-back 2^20-bin jobs | at least 0.95 | 0.9997 | 0.9994 | `make test` (`throughput_b2b`) |
 | Fairness, worst share deviation, unequal weights | within 0.02 | 0.0000 | 0.0000 | `make test` (`fairness_weights`) |
 | Fairness, worst share deviation, mixed sizes | within 0.02 | 0.0174 | 0.0130 | `make test` (`fairness_mixed`) |
 | Isolation, backlogged queues, worst cut | below 5% | 1.59% | 3.17% | `make test` (`isolation`) |
 | Isolation, the review's sparse flooding case | below 5% | 0.96% | 2.72% | `make test` (`isolation_review`) |
-| Isolation, sparse flooding queue at equal quanta | below 5% | 7.61% | 13.52% | `make test` (`isolation_sparse`), missed |
+| Isolation, sparse flooding queue with its interval quota at its share of the drain rate | below 5% | 0.13% | -3.00% | `make test` (`isolation_interval`) |
+| The same over 1,024-cycle intervals | below 5% | -1.36% | 6.46%, missed | `make test` (`isolation_interval`, seed 2) |
+| Isolation, sparse flooding queue at equal quanta, no interval quota | below 5% | 7.61%, missed | 13.52%, missed | `make test` (`isolation_sparse`) |
 | Sums against the bit-exact model | exact | exact | exact | `make test` (every test) |
 | Sums against the float64 model | within N/2 LSB | met | met | `make test` (`all_sums`) |
-| Worst setup slack at 2222 ps, slow corner | 0 or more | -0.2 ps | +6.0 ps | `make synth`, `make synth-small` |
-| Synthesized area | | 87,346 um2 | 45,094 um2 | `make synth`, `make synth-small` |
-| Cells (registers) | | 231,457 (58,074) | 122,735 (31,248) | `make synth`, `make synth-small` |
-| Line, branch and cover-point coverage, both builds together | 90%, every cover point | lines 99.9%, branches 99.5%, 63 of 63 cover points | | `make coverage` |
+| Synthesis, worst setup slack at WC | 0 or more | +258.4 | +141.3 | `make synth`, `make synth-small` |
+| Synthesis, area and cells (registers) | | 87,618 um2, 233,512 (58,583) | 45,294 um2, 123,627 (31,651) | `make synth`, `make synth-small` |
+| Layout, setup WNS and TNS at WC | 0 or more | +435.1, 0.0 | +358.3, 0.0 | `make pnr BUILD=large`, `make pnr BUILD=small` |
+| Layout, hold WNS and TNS at WC | 0 or more | +46.2, 0.0 | +46.8, 0.0 | the same |
+| Layout, setup WNS and TNS at BC | 0 or more | +1072.7, 0.0 | +1024.2, 0.0 | the same |
+| Layout, hold WNS and TNS at BC | 0 or more | +14.3, 0.0 | +15.3, 0.0 | the same |
+| Layout, area, utilization and cells (macros) | | 93,235 um2, 47%, 275,277 (44) | 48,005 um2, 47%, 143,257 (23) | the same |
+| Layout, routed nets, router DRC violations, wiring faults | every net, 0, 0 | 290,015 of 290,015, 0, 0 | 150,626 of 150,626, 0, 0 | the same |
+| Routed netlist equal to the RTL | proved | equivalent | equivalent | `make eqcheck BUILD=... NETLIST=build/pnr/BUILD/rsy_top.v` |
+| Synthesized netlist runs a top-level test | pass | `all_sums`, `random_spectra` pass | pass | `make gate-test BUILD=...` |
+| Netlist from X leaves reset with every control output known | pass | pass, synthesized and routed | pass, synthesized and routed | `make gate-reset BUILD=...` |
+| Line, branch and cover-point coverage, both builds together | 90%, every cover point | lines 99.9%, branches 99.4%, 63 of 63 cover points | | `make coverage` |
 | Mutants | all killed, at most two waived | 26 killed, 2 proved equivalent, 2 waived | | `make mutants` |
 
-The ring and scheduler proofs pass in `make formal`, and
-`dv/formal/*/README.rst` gives what each proves and to what depth.
+Both builds are laid out whole, not at reduced sizes, from one configuration
+and one constraints file (`doc/layout.rst`). The routed netlists also pass
+`make gate-test`. The scheduler's wait bound, progress and safety properties
+are proved unbounded in both builds, with aborts, halts, read errors, ring
+changes and charges left free, and the ring and arbiter proofs are unbounded
+too (`make formal`, `dv/formal/*/README.rst`). An eligible queue waits at most
+4Q - 1 free-slot cycles, within the 4Q + 4 bound. The random regression and
+the netlist checks are described in `doc/verification.rst`.
 
 ## Known issues
 
-- The large build misses 2222 ps in synthesis by 0.2 ps (`make synth`) after
-  three rounds of RTL fixes. The worst path is the deficit subtract and
-  saturate in the scheduler (`rsy_sched_drr`). The small build meets the clock.
 - A flooding queue that posts each job only after its previous completion and
   has the same quantum as the backlogged queue cuts that queue's bins per cycle
   by 7.61% (large) and 13.52% (small) against the 5% target
   (`isolation_sparse`, listed in `dv/tests/known_failures.list`). The flooding
   queue stays below its quantum share even with its charges, so deficit
-  round-robin gives it the extra engine time. With the review's weights
-  (`isolation_review`) and with backlogged queues (`isolation`) the target is
-  met.
+  round-robin gives it the extra engine time. The specification's Performance
+  section gives the settings under which the target holds: backlogged queues
+  (`isolation`), the review's weights (`isolation_review`), and the flooding
+  queue's interval quota set to its share of the record drain rate
+  (`isolation_interval`).
+- That interval quota holds the target only while one interval's quota fits in
+  the candidate FIFO. Over 1,024-cycle intervals the small build's cut is 6.46%
+  (`isolation_interval small`, seed 2, listed in
+  `dv/tests/known_failures.list`).
 - The small build's margin in the review's isolation case is thin: measured
   over 96 spectra instead of 256 it gives 4.89% at seed 3
   (`isolation_review small 3`).
-- Layout (`make pnr`), the equivalence check of the routed netlist and the
-  gate-level test from unknown state are not built yet, so neither build has
-  been placed and routed.
-- The scheduler's wait-bound and progress proof is bounded to 30 cycles in a
-  narrowed environment (no aborts, ring resets or errors, quanta and bin counts
-  below 2^10). The safety properties are proved unbounded.
+- The equivalence check runs with the checker's rule for pulses on clock and
+  reset nets turned off, because with it on the checker gives no answer on the
+  reset synchronizer. Glitches on those nets are therefore not checked
+  (`tools/README.rst`). Registers are matched freely, not one to one.
+- The gate-level runs use no cell timing, and the netlist build of the
+  testbench leaves out the bound checkers, the cover module and every test
+  that reads nets inside the block.
+- The fast corner's hold margin is 14.3 ps (large) and 15.3 ps (small). The
+  RAM macros have one Liberty view, which is timed at both corners.
+- The completion record's charge field is checked for every job against the
+  credit stalls that the testbench counts on the issue stage's internal
+  counter net, which is tied to `STALL_CREDIT`. It is checked from the ports
+  alone only for a job running by itself (`charge_bound`).
+- A write to a queue's QUANTUM restarts that queue's wait in the proved wait
+  bound and progress properties, because a visit already in flight still
+  carries the old quantum.
+- `random_queues` does not rewrite `INTERVAL` during a run and does not
+  measure DRR shares. Its abort timing tolerances (three and four cycles) are
+  testbench allowances, and its per-interval check is left out for a queue
+  that lost a completion to a halt. At the abort and completion boundary it
+  accepts either status, which `abort_at_completion` pins for one job shape.
 - Two mutants are waived because the specification leaves the behaviour they
   change open: m09 (which lane wins a bank conflict) and m25 (the search
   direction of the descriptor fetch arbiter). The mutant runner follows each
   drawn line through later edits with the git history, so it needs a full
   clone.
-- The completion record's charge field is checked exactly only for jobs with no
-  candidates. The counters' LO/HI coherence is checked only while the HI halves
-  are zero. The exact same-cycle collision of an abort and its queue's dispatch
-  was reached in 1 of 42 timed trials, so that case rests on the checker's
-  assertion more than on the tests.
 - `back_to_back_w` reaches a credit stall at a job boundary in only a few
   cycles of each run (8 in the small build), so its margin for that check is
   small. The test fails visibly if the stall disappears.
