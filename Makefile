@@ -65,7 +65,7 @@ help:
 	@echo "make mutants      every row of dv/mutants/mutants.tsv (MUTANT_IDS=m03 for one)"
 	@echo "                  the table is drawn once by $(PYTHON) dv/mutants/draw.py, which only adds rows"
 	@echo "make regress      SEEDS seeds per build of the random multi-queue test (SEEDS=$(SEEDS), JOBS=$(JOBS))"
-	@echo "make eqcheck      equivalence of a netlist with the RTL (BUILD=large or small, NETLIST=...)"
+	@echo "make equiv        equivalence of a netlist with the RTL (BUILD=large or small, NETLIST=...)"
 	@echo "make gate-test    all_sums and random_spectra on a netlist with the cell models"
 	@echo "make gate-reset   a netlist from X: every control output known through reset"
 	@echo "make regs-sv      sw/rsy_regs.h as the package rsy_regs_h_pkg in $(REGS_SV)"

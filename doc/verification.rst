@@ -673,7 +673,7 @@ use the behavioural models of ``rtl/macros/``.
    * - Target
      - Runs
      - Passes when
-   * - ``make eqcheck``
+   * - ``make equiv``
      - The equivalence checker on the netlist and a reference elaborated from
        the build's file list, with the stage files that synthesis writes as
        hints
@@ -713,16 +713,16 @@ deliberately changed to XNOR.
    * - Command
      - Netlist
      - Result
-   * - ``make eqcheck BUILD=large``
+   * - ``make equiv BUILD=large``
      - Synthesized
      - Equivalent
-   * - ``make eqcheck BUILD=small``
+   * - ``make equiv BUILD=small``
      - Synthesized
      - Equivalent
-   * - ``make eqcheck BUILD=large NETLIST=...``
+   * - ``make equiv BUILD=large NETLIST=...``
      - Routed
      - Equivalent
-   * - ``make eqcheck BUILD=small NETLIST=...``
+   * - ``make equiv BUILD=small NETLIST=...``
      - Routed
      - Equivalent
    * - ``make gate-test BUILD=large``

@@ -15,7 +15,7 @@ GATE_CELLS = $(foreach group,$(GATE_CELL_GROUPS),$(wildcard $(GATE_CELL_DIR)/asa
   $(wildcard $(GATE_CELL_DIR)/empty.v)
 GATE_FILES = -f dv/gate/$(BUILD).f $(GATE_CELLS) $(NETLIST)
 
-.PHONY: gate-inputs eqcheck gate-test gate-reset
+.PHONY: gate-inputs equiv gate-test gate-reset
 
 gate-inputs: tool-check
 	@case "$(BUILD)" in large | small) ;; *) echo "BUILD must be large or small" >&2; exit 1 ;; esac
@@ -23,8 +23,8 @@ gate-inputs: tool-check
 	@test $(words $(GATE_CELLS)) -eq 6 || { echo "cell models missing from $(GATE_CELL_DIR)" >&2; exit 1; }
 	@for model in $$(cat $(MACRO_LIST)); do test -f $$model || { echo "missing macro model $$model" >&2; exit 1; }; done
 
-eqcheck: gate-inputs
-	$(EQCHECK) $(BUILD_DIR)/eqcheck/$(BUILD) $(call DESIGN_LIST,$(BUILD)) $(NETLIST) $(EQ_STAGES) \
+equiv: gate-inputs
+	$(EQCHECK) $(BUILD_DIR)/equiv/$(BUILD) $(call DESIGN_LIST,$(BUILD)) $(NETLIST) $(EQ_STAGES) \
 	  $(EQ_THREADS) $(EQ_BUDGET) $(SYNTH_LIBS)
 
 gate-test: gate-inputs regs-sv

@@ -88,7 +88,7 @@ in `doc/`: `doc/interface.rst` (specification), `doc/design.rst`,
 | `make synth`, `make synth-small` | Full-size synthesis at 2222 ps on ASAP7 |
 | `make pnr BUILD=large`, `BUILD=small` | Synthesis and layout of one build at both corners, then `make pnr-report` |
 | `make pnr-report BUILD=...` | Routed nets, DRC, setup and hold WNS and TNS per corner, area and cells of a layout |
-| `make eqcheck BUILD=... [NETLIST=...]` | Equivalence of a netlist (synthesized by default, or the routed `build/pnr/BUILD/rsy_top.v`) with the RTL |
+| `make equiv BUILD=... [NETLIST=...]` | Equivalence of a netlist (synthesized by default, or the routed `build/pnr/BUILD/rsy_top.v`) with the RTL |
 | `make gate-test BUILD=... [NETLIST=...]` | `all_sums` and `random_spectra` on a netlist with the ASAP7 cell models |
 | `make gate-reset BUILD=... [NETLIST=...]` | A netlist started from X: every control output known through reset and after it |
 
@@ -123,7 +123,7 @@ Slack is in ps at 2222 ps. WC is the slow corner and BC the fast one.
 | Layout, hold WNS and TNS at BC | 0 or more | +14.3, 0.0 | +15.3, 0.0 | the same |
 | Layout, area, utilization and cells (macros) | | 93,235 um2, 47%, 275,277 (44) | 48,005 um2, 47%, 143,257 (23) | the same |
 | Layout, routed nets, router DRC violations, wiring faults | every net, 0, 0 | 290,015 of 290,015, 0, 0 | 150,626 of 150,626, 0, 0 | the same |
-| Routed netlist equal to the RTL | proved | equivalent | equivalent | `make eqcheck BUILD=... NETLIST=build/pnr/BUILD/rsy_top.v` |
+| Routed netlist equal to the RTL | proved | equivalent | equivalent | `make equiv BUILD=... NETLIST=build/pnr/BUILD/rsy_top.v` |
 | Synthesized netlist runs a top-level test | pass | `all_sums`, `random_spectra` pass | pass | `make gate-test BUILD=...` |
 | Netlist from X leaves reset with every control output known | pass | pass, synthesized and routed | pass, synthesized and routed | `make gate-reset BUILD=...` |
 | Line, branch and cover-point coverage, both builds together | 90%, every cover point | lines 99.9%, branches 99.4%, 63 of 63 cover points | | `make coverage` |
