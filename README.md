@@ -173,6 +173,11 @@ the netlist checks are described in `doc/verification.rst`.
 - A write to a queue's QUANTUM restarts that queue's wait in the proved wait
   bound and progress properties, because a visit already in flight still
   carries the old quantum.
+- A deficit charge that arrives for a job slot while that slot's previous
+  charge is still waiting to be applied would replace it, so the queue would
+  be charged too little. It needs two jobs of one slot to finish within about
+  20 cycles. The checker assertion `a_charge_not_replaced` flags it, and no
+  test or regression run has hit it.
 - `random_queues` does not rewrite `INTERVAL` during a run and does not
   measure DRR shares. Its abort timing tolerances (three and four cycles) are
   testbench allowances, and its per-interval check is left out for a queue
