@@ -12,7 +12,8 @@ This is release 1.0. Both builds have every feature of the requirements, pass
 the top-level suite, the random regression, the proofs and the mutant table,
 and are laid out whole at 2222 ps (450 MHz) with no negative slack at either
 corner. No data corruption or hang is known. The known issues below are missed
-targets and limits of the checks.
+targets, one scheduler accounting case that no run has reached, and limits of
+the checks.
 
 The RTL is Verilog-2005 and the testbench SystemVerilog. The specification is
 `doc/interface.rst`. The tool flow, and which tool runs each step, is described
