@@ -1,0 +1,1 @@
+rtl/dd/fetch/rsy_dd_fetch.v

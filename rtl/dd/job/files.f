@@ -1,0 +1,1 @@
+rtl/dd/job/rsy_dd_job.v

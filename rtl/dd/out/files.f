@@ -1,0 +1,1 @@
+rtl/dd/out/rsy_dd_out.v

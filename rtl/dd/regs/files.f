@@ -1,0 +1,1 @@
+rtl/dd/regs/rsy_dd_regs.v

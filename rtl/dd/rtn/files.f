@@ -1,0 +1,1 @@
+rtl/dd/rtn/rsy_dd_rtn.v

@@ -1,0 +1,1 @@
+rtl/dd/tree/rsy_dd_tree.v
