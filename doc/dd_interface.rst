@@ -492,10 +492,11 @@ when ENABLE is cleared.
 Writing 1 to ``CTRL.ABORT`` aborts the engine:
 
 * ENABLE is cleared.
-* a running job ends as on a read error (see Errors) with status ABORTED. An
-  abort reaches the job from the second cycle after the cycle in which the
-  CTRL write has PREADY high. A job whose completion AW is first offered no
-  more than two cycles after that cycle completes with the status it had.
+* a running job stops as on a read error (see Errors) and completes with
+  status ABORTED. Let P be the cycle in which the CTRL write has PREADY high.
+  A job whose completion AW is first offered in cycle P+2 or earlier
+  completes with the status it had, and a job whose completion AW is first
+  offered later completes with status ABORTED.
 * a held descriptor is discarded and the fetch pointer is set back to it, so
   fetching resumes there when the ring is enabled again. A descriptor read
   still outstanding is dropped when it returns, with its response. A table
