@@ -8,6 +8,7 @@ fi
 
 log=$1
 shift
+top=${ELAB_TOP:-rsy_top}
 command -v gatesyn >/dev/null || { echo "elab: gatesyn is not on PATH" >&2; exit 1; }
 mkdir -p "$(dirname "$log")"
 
@@ -17,7 +18,7 @@ for list in "$@"; do
 done
 
 status=0
-gatesyn lint --top rsy_top --rules chip --no-latches \
+gatesyn lint --top "$top" --rules chip --no-latches \
   --blackbox fakeram7_64x256 --blackbox fakeregfile_64x64 "${lists[@]}" >"$log" 2>&1 || status=$?
 
 # any warning is a finding here, and only the provenance note may pass

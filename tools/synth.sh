@@ -12,6 +12,7 @@ sdc=$3
 threads=$4
 shift 4
 libs="$*"
+top=${SYNTH_TOP:-rsy_top}
 
 command -v gatesyn >/dev/null || { echo "synth: gatesyn is not on PATH" >&2; exit 1; }
 mkdir -p "$out_dir"
@@ -19,7 +20,7 @@ log=$out_dir/synth.log
 rm -rf "$out_dir/timing.txt" "$out_dir/summary.txt" "$out_dir/run_record.txt" "$out_dir/stages"
 
 status=0
-gatesyn --run-record "$out_dir/run_record.txt" tools/synth.tcl "$out_dir" rsy_top "$sdc" "$threads" "$libs" "$file_list" \
+gatesyn --run-record "$out_dir/run_record.txt" tools/synth.tcl "$out_dir" "$top" "$sdc" "$threads" "$libs" "$file_list" \
   >"$log" 2>&1 || status=$?
 if [ "$status" -ne 0 ]; then
   grep -E '^ERROR' "$log" >&2 || tail -20 "$log" >&2
