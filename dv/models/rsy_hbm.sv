@@ -1,6 +1,11 @@
 module rsy_hbm
   import rsy_tb_pkg::*;
-(
+#(
+    parameter int unsigned DATA_W = RSY_AXI_DW,
+    parameter bit DEDISPERSION = 0,
+    parameter int unsigned ROW_TAGS = RSY_TAGS,
+    parameter int unsigned WRITE_LIMIT = RSY_WR_OUTSTANDING
+) (
     input  logic                   clk,
     input  logic                   rst_n,
     input  logic                   axi_arvalid,
@@ -13,7 +18,7 @@ module rsy_hbm
     output logic                   axi_rvalid,
     input  logic                   axi_rready,
     output logic [RSY_AXI_IDW-1:0] axi_rid,
-    output logic [ RSY_AXI_DW-1:0] axi_rdata,
+    output logic [     DATA_W-1:0] axi_rdata,
     output logic [            1:0] axi_rresp,
     output logic                   axi_rlast,
     input  logic                   axi_awvalid,
@@ -25,8 +30,8 @@ module rsy_hbm
     input  logic [            1:0] axi_awburst,
     input  logic                   axi_wvalid,
     output logic                   axi_wready,
-    input  logic [ RSY_AXI_DW-1:0] axi_wdata,
-    input  logic [ RSY_AXI_SW-1:0] axi_wstrb,
+    input  logic [     DATA_W-1:0] axi_wdata,
+    input  logic [   DATA_W/8-1:0] axi_wstrb,
     input  logic                   axi_wlast,
     output logic                   axi_bvalid,
     input  logic                   axi_bready,
@@ -34,12 +39,23 @@ module rsy_hbm
     output logic [            1:0] axi_bresp
 );
 
+  localparam int unsigned STROBE_W = DATA_W / 8;
+  localparam int unsigned BEAT_SIZE = DATA_W / 8;
+  localparam bit [2:0] FULL_SIZE = $clog2(DATA_W / 8);
+
+  // ids of the dedispersion engine
+  localparam bit [6:0] DD_DESC_ID = 7'd64;
+  localparam bit [6:0] DD_TABLE_ID = 7'd65;
+  localparam int unsigned DD_BLOCK_BYTES = 512;
+
   typedef struct {
     bit [6:0] id;
     longint unsigned address;
     int unsigned beats;
     int unsigned sent;
     longint unsigned ready_cycle;
+    bit [1:0] forced_resp;
+    int error_beat;
   } read_burst_t;
 
   typedef struct {
@@ -48,6 +64,7 @@ module rsy_hbm
     int unsigned beats;
     int unsigned received;
     bit [1:0] resp;
+    bit drop_data;
     int region;
     region_kind_t kind;
     int unsigned queue;
@@ -55,10 +72,21 @@ module rsy_hbm
   } write_burst_t;
 
   typedef struct {
-    bit [RSY_AXI_DW-1:0] data;
-    bit [RSY_AXI_SW-1:0] strobes;
+    bit [DATA_W-1:0] data;
+    bit [STROBE_W-1:0] strobes;
     bit last;
   } write_beat_t;
+
+  // an error placed on the count-th burst from now whose id and address match
+  typedef struct {
+    int unsigned count;
+    bit [1:0] resp;
+    int error_beat;
+    int unsigned id_low;
+    int unsigned id_high;
+    longint unsigned address_low;
+    longint unsigned address_high;
+  } injection_t;
 
   // settings, changed by tests through the tasks below
   int unsigned latency_min = 200;
@@ -68,21 +96,25 @@ module rsy_hbm
   int unsigned aw_ready_percent = 80;
   int unsigned w_ready_percent = 80;
   int unsigned b_latency_max = 40;
-  bit check_regions = 1;
+  bit check_regions = !DEDISPERSION;
+  bit fail_on_4k_cross = 1;
   bit trace = 0;
 
   // statistics
   longint unsigned cycle = 0;
   longint unsigned spectrum_bursts = 0;
   longint unsigned descriptor_bursts = 0;
+  longint unsigned table_bursts = 0;
   longint unsigned r_beats = 0;
   longint unsigned write_bursts = 0;
   longint unsigned w_beats = 0;
+  longint unsigned crossing_bursts = 0;
+  longint unsigned injected_errors = 0;
   int unsigned max_spectrum_outstanding = 0;
   int unsigned max_write_outstanding = 0;
   int unsigned completion_responses[RSY_QUEUES];
   int unsigned error_responses[RSY_QUEUES];
-  // spectrum bursts seen, counted by {address, beats}
+  // spectrum or row bursts seen, counted by {address, beats}
   int unsigned burst_log[bit [47:0]];
 
   rsy_mem memory;
@@ -92,6 +124,8 @@ module rsy_hbm
   write_burst_t write_address[$];
   write_beat_t write_data[$];
   write_burst_t responses[$];
+  injection_t read_injections[$];
+  injection_t write_injections[$];
   int r_current;
   int b_current;
   longint unsigned r_stall_until = 0;
@@ -105,7 +139,7 @@ module rsy_hbm
   bit aw_waiting;
   bit [RSY_AXI_IDW+RSY_AXI_AW+8+3+2-1:0] aw_held;
   bit w_waiting;
-  bit [RSY_AXI_DW+RSY_AXI_SW:0] w_held;
+  bit [DATA_W+STROBE_W:0] w_held;
 
   function automatic void set_quick();
     latency_min = 20;
@@ -118,12 +152,78 @@ module rsy_hbm
     latency_max = high;
   endfunction
 
+  function automatic void set_r_stalls(int unsigned percent);
+    r_stall_percent = percent;
+  endfunction
+
+  function automatic void set_ready(int unsigned ar_percent, int unsigned aw_percent,
+                                    int unsigned w_percent);
+    ar_ready_percent = ar_percent;
+    aw_ready_percent = aw_percent;
+    w_ready_percent  = w_percent;
+  endfunction
+
+  function automatic void set_b_latency(int unsigned most);
+    b_latency_max = most;
+  endfunction
+
   function automatic void stall_reads(int unsigned cycles);
     if (cycle + cycles > r_stall_until) r_stall_until = cycle + cycles;
   endfunction
 
   function automatic void clear_log();
     burst_log.delete();
+  endfunction
+
+  // error on one read burst: the count-th burst accepted from now (1 is the next) with an
+  // ARID in id_low..id_high and an address in address_low..address_high-1. A beat of -1 puts
+  // resp on every beat, otherwise only on that beat of the burst.
+  function automatic void inject_read_error(int unsigned count, bit [1:0] resp, int error_beat = -1,
+                                            int unsigned id_low = 0, int unsigned id_high = 127,
+                                            longint unsigned address_low = 0,
+                                            longint unsigned address_high = '1);
+    injection_t injection;
+    injection.count = count;
+    injection.resp = resp;
+    injection.error_beat = error_beat;
+    injection.id_low = id_low;
+    injection.id_high = id_high;
+    injection.address_low = address_low;
+    injection.address_high = address_high;
+    read_injections.push_back(injection);
+  endfunction
+
+  // error B on one write burst, chosen as above. Its beats are not stored.
+  function automatic void inject_write_error(int unsigned count, bit [1:0] resp,
+                                             longint unsigned address_low = 0,
+                                             longint unsigned address_high = '1);
+    injection_t injection;
+    injection.count = count;
+    injection.resp = resp;
+    injection.error_beat = -1;
+    injection.id_low = 0;
+    injection.id_high = 127;
+    injection.address_low = address_low;
+    injection.address_high = address_high;
+    write_injections.push_back(injection);
+  endfunction
+
+  function automatic void clear_injections();
+    read_injections.delete();
+    write_injections.delete();
+  endfunction
+
+  // the first matching injection that counts down to zero on this burst, or -1
+  function automatic int take_injection(ref injection_t injections[$], input int unsigned id,
+                                        longint unsigned address);
+    foreach (injections[i]) begin
+      if (id >= injections[i].id_low && id <= injections[i].id_high
+          && address >= injections[i].address_low && address < injections[i].address_high) begin
+        if (injections[i].count <= 1) return i;
+        injections[i].count--;
+      end
+    end
+    return -1;
   endfunction
 
   function automatic void forget_all();
@@ -161,42 +261,88 @@ module rsy_hbm
     axi_bresp = '0;
   end
 
-  // address channels
-  function automatic void check_ar();
-    longint unsigned address = axi_araddr;
-    int unsigned beats = axi_arlen + 1;
-    longint unsigned bytes = beats * BEAT_BYTES;
-    int region;
-    read_burst_t burst;
+  function automatic bit crosses_4k(longint unsigned first, longint unsigned bytes);
+    return (first & 4095) + bytes > 4096;
+  endfunction
 
-    if (axi_arburst != RSY_BURST_INCR)
-      fail($sformatf("hbm: ARBURST %0d at 0x%0h is not INCR", axi_arburst, address));
-    if (axi_arsize != RSY_AXI_SIZE)
-      fail($sformatf("hbm: ARSIZE %0d at 0x%0h is not full width", axi_arsize, address));
-    if ((address & 4095) + bytes > 4096)
-      fail($sformatf("hbm: read 0x%0h of %0d beats crosses 4 KB", address, beats));
-    if (read_id_busy[axi_arid]) fail($sformatf("hbm: ARID %0d reused while outstanding", axi_arid));
-
-    if (axi_arid < RSY_TAGS) begin
-      if (address % 256 != 0 || beats > RSY_BURST_BEATS)
-        fail($sformatf("hbm: spectrum burst 0x%0h of %0d beats has the wrong shape", address, beats
-             ));
+  // burst shapes and ids of the dedispersion engine
+  function automatic void check_ar_dedispersion(longint unsigned address, int unsigned beats);
+    longint unsigned bytes = beats * BEAT_SIZE;
+    if (address / DD_BLOCK_BYTES != (address + bytes - 1) / DD_BLOCK_BYTES)
+      fail($sformatf("hbm: read 0x%0h of %0d beats leaves its 512-byte block", address, beats));
+    if (axi_arid < ROW_TAGS) begin
+      if (read_id_busy[axi_arid])
+        fail($sformatf("hbm: ARID %0d reused while outstanding", axi_arid));
       spectrum_bursts++;
       spectrum_outstanding++;
       if (spectrum_outstanding > max_spectrum_outstanding)
         max_spectrum_outstanding = spectrum_outstanding;
-      if (spectrum_outstanding > RSY_TAGS)
-        fail($sformatf("hbm: %0d spectrum bursts outstanding", spectrum_outstanding));
+      if (spectrum_outstanding > ROW_TAGS)
+        fail($sformatf("hbm: %0d row bursts outstanding", spectrum_outstanding));
       burst_log[{address[39:0], beats[7:0]}]++;
-    end else begin
-      if (axi_arid - RSY_DESC_ID_BASE >= RSY_QUEUES || address % 64 != 0 || beats != RSY_DESC_BEATS)
-        fail($sformatf(
-             "hbm: descriptor read ARID %0d at 0x%0h of %0d beats is malformed",
-             axi_arid,
-             address,
-             beats
+    end else if (axi_arid == DD_DESC_ID) begin
+      if (read_id_busy[axi_arid]) fail("hbm: second descriptor read outstanding");
+      if (address % 64 != 0 || bytes != 64)
+        fail($sformatf("hbm: descriptor read at 0x%0h of %0d beats is malformed", address, beats
              ));
       descriptor_bursts++;
+    end else if (axi_arid == DD_TABLE_ID) begin
+      table_bursts++;
+    end else begin
+      fail($sformatf("hbm: ARID %0d at 0x%0h is not a row, table or descriptor id", axi_arid,
+                     address));
+    end
+  endfunction
+
+  // address channels
+  function automatic void check_ar();
+    longint unsigned address = axi_araddr;
+    int unsigned beats = axi_arlen + 1;
+    longint unsigned bytes = beats * BEAT_SIZE;
+    int region;
+    int injection;
+    read_burst_t burst;
+
+    burst.forced_resp = RSY_RESP_OKAY;
+    burst.error_beat = -1;
+    if (axi_arburst != RSY_BURST_INCR)
+      fail($sformatf("hbm: ARBURST %0d at 0x%0h is not INCR", axi_arburst, address));
+    if (axi_arsize != FULL_SIZE)
+      fail($sformatf("hbm: ARSIZE %0d at 0x%0h is not full width", axi_arsize, address));
+    if (crosses_4k(address, bytes)) begin
+      crossing_bursts++;
+      burst.forced_resp = RSY_RESP_DECERR;
+      if (fail_on_4k_cross)
+        fail($sformatf("hbm: read 0x%0h of %0d beats crosses 4 KB", address, beats));
+    end
+
+    if (DEDISPERSION) begin
+      check_ar_dedispersion(address, beats);
+    end else begin
+      if (read_id_busy[axi_arid])
+        fail($sformatf("hbm: ARID %0d reused while outstanding", axi_arid));
+      if (axi_arid < RSY_TAGS) begin
+        if (address % 256 != 0 || beats > RSY_BURST_BEATS)
+          fail($sformatf("hbm: spectrum burst 0x%0h of %0d beats has the wrong shape", address,
+                         beats));
+        spectrum_bursts++;
+        spectrum_outstanding++;
+        if (spectrum_outstanding > max_spectrum_outstanding)
+          max_spectrum_outstanding = spectrum_outstanding;
+        if (spectrum_outstanding > RSY_TAGS)
+          fail($sformatf("hbm: %0d spectrum bursts outstanding", spectrum_outstanding));
+        burst_log[{address[39:0], beats[7:0]}]++;
+      end else begin
+        if (axi_arid - RSY_DESC_ID_BASE >= RSY_QUEUES || address % 64 != 0
+            || beats != RSY_DESC_BEATS)
+          fail($sformatf(
+               "hbm: descriptor read ARID %0d at 0x%0h of %0d beats is malformed",
+               axi_arid,
+               address,
+               beats
+               ));
+        descriptor_bursts++;
+      end
     end
 
     if (check_regions) begin
@@ -217,6 +363,17 @@ module rsy_hbm
         fail($sformatf("hbm: descriptor ARID %0d reads 0x%0h outside its ring", axi_arid, address));
     end
 
+    injection = take_injection(read_injections, axi_arid, address);
+    if (injection >= 0) begin
+      burst.forced_resp = read_injections[injection].resp;
+      burst.error_beat  = read_injections[injection].error_beat;
+      read_injections.delete(injection);
+      injected_errors++;
+      if (trace)
+        $display("[%0d] hbm: resp %0d injected on read id %0d 0x%0h", cycle, burst.forced_resp,
+                 axi_arid, address);
+    end
+
     if (trace) $display("[%0d] hbm: AR id %0d 0x%0h len %0d", cycle, axi_arid, address, axi_arlen);
     burst.id = axi_arid;
     burst.address = address;
@@ -230,16 +387,28 @@ module rsy_hbm
   function automatic void check_aw();
     longint unsigned address = axi_awaddr;
     int unsigned beats = axi_awlen + 1;
-    longint unsigned first = address & ~longint'(BEAT_BYTES - 1);
-    longint unsigned bytes = first + beats * BEAT_BYTES - address;
+    longint unsigned first = address & ~longint'(BEAT_SIZE - 1);
+    longint unsigned bytes = first + beats * BEAT_SIZE - address;
+    int injection;
     write_burst_t burst;
 
+    burst.drop_data = 0;
     if (axi_awburst != RSY_BURST_INCR)
       fail($sformatf("hbm: AWBURST %0d at 0x%0h is not INCR", axi_awburst, address));
-    if (axi_awsize != RSY_AXI_SIZE)
+    if (axi_awsize != FULL_SIZE)
       fail($sformatf("hbm: AWSIZE %0d at 0x%0h is not full width", axi_awsize, address));
-    if ((first & 4095) + beats * BEAT_BYTES > 4096)
-      fail($sformatf("hbm: write 0x%0h of %0d beats crosses 4 KB", address, beats));
+    if (crosses_4k(first, beats * BEAT_SIZE)) begin
+      crossing_bursts++;
+      burst.drop_data = 1;
+      if (fail_on_4k_cross)
+        fail($sformatf("hbm: write 0x%0h of %0d beats crosses 4 KB", address, beats));
+    end
+    if (DEDISPERSION) begin
+      if (first / DD_BLOCK_BYTES != (first + beats * BEAT_SIZE - 1) / DD_BLOCK_BYTES)
+        fail($sformatf("hbm: write 0x%0h of %0d beats leaves its 512-byte block", address, beats
+             ));
+      if (axi_awid != 0) fail($sformatf("hbm: AWID %0d at 0x%0h is not 0", axi_awid, address));
+    end
 
     // the region's kind and queue are copied, because a ring moved while the burst is open
     // shifts the region list
@@ -276,11 +445,21 @@ module rsy_hbm
     burst.beats = beats;
     burst.received = 0;
     burst.resp = memory.error_resp(memory.write_errors, address, bytes);
+    if (burst.drop_data) burst.resp = RSY_RESP_DECERR;
+    injection = take_injection(write_injections, axi_awid, address);
+    if (injection >= 0) begin
+      burst.resp = write_injections[injection].resp;
+      burst.drop_data = 1;
+      write_injections.delete(injection);
+      injected_errors++;
+      if (trace)
+        $display("[%0d] hbm: resp %0d injected on write 0x%0h", cycle, burst.resp, address);
+    end
     write_address.push_back(burst);
     write_bursts++;
     write_outstanding++;
     if (write_outstanding > max_write_outstanding) max_write_outstanding = write_outstanding;
-    if (write_outstanding > RSY_WR_OUTSTANDING)
+    if (write_outstanding > WRITE_LIMIT)
       fail($sformatf("hbm: %0d write bursts outstanding", write_outstanding));
   endfunction
 
@@ -288,8 +467,8 @@ module rsy_hbm
   function automatic void apply_writes();
     while (write_address.size() > 0 && write_data.size() > 0) begin
       write_beat_t beat = write_data.pop_front();
-      longint unsigned base = write_address[0].address & ~longint'(BEAT_BYTES - 1);
-      longint unsigned beat_address = base + write_address[0].received * BEAT_BYTES;
+      longint unsigned base = write_address[0].address & ~longint'(BEAT_SIZE - 1);
+      longint unsigned beat_address = base + write_address[0].received * BEAT_SIZE;
       bit [63:0] line_strobes = '0;
       bit [511:0] line_data = '0;
       bit mapped = write_address[0].region >= 0;
@@ -311,7 +490,7 @@ module rsy_hbm
         fail($sformatf("hbm: completion beat at 0x%0h has strobes 0x%0h", beat_address, beat.strobes
              ));
       if (mapped && kind == REGION_CAND)
-        for (int group = 0; group < BEAT_BYTES / RSY_REC_BYTES; group++)
+        for (int group = 0; group < BEAT_SIZE / RSY_REC_BYTES; group++)
         if (beat.strobes[group*RSY_REC_BYTES+:RSY_REC_BYTES] != '0
               && beat.strobes[group*RSY_REC_BYTES+:RSY_REC_BYTES] != '1)
           fail($sformatf(
@@ -320,10 +499,11 @@ module rsy_hbm
                beat.strobes
                ));
 
-      line_data[8*(beat_address&63)+:RSY_AXI_DW]  = beat.data;
-      line_strobes[(beat_address&63)+:RSY_AXI_SW] = beat.strobes;
+      line_data[8*(beat_address&63)+:DATA_W] = beat.data;
+      line_strobes[(beat_address&63)+:STROBE_W] = beat.strobes;
       // a beat inside an error range is not stored, the rest of the burst is
-      if (memory.error_resp(memory.write_errors, beat_address, BEAT_BYTES) == RSY_RESP_OKAY)
+      if (!write_address[0].drop_data
+          && memory.error_resp(memory.write_errors, beat_address, BEAT_SIZE) == RSY_RESP_OKAY)
         memory.write_line(beat_address, line_data, line_strobes);
       write_address[0].received++;
       w_beats++;
@@ -364,12 +544,16 @@ module rsy_hbm
   endfunction
 
   function automatic void present_read(int index);
-    longint unsigned beat_address = reads[index].address + reads[index].sent * BEAT_BYTES;
+    longint unsigned beat_address = reads[index].address + reads[index].sent * BEAT_SIZE;
     bit [511:0] line = memory.read_line(beat_address);
+    bit [1:0] resp = memory.error_resp(memory.read_errors, beat_address, BEAT_SIZE);
+    if (reads[index].forced_resp != RSY_RESP_OKAY
+        && (reads[index].error_beat < 0 || reads[index].error_beat == reads[index].sent))
+      resp = reads[index].forced_resp;
     axi_rvalid <= 1;
     axi_rid <= reads[index].id;
-    axi_rdata <= line[8*(beat_address&63)+:RSY_AXI_DW];
-    axi_rresp <= memory.error_resp(memory.read_errors, beat_address, BEAT_BYTES);
+    axi_rdata <= line[8*(beat_address&63)+:DATA_W];
+    axi_rresp <= resp;
     axi_rlast <= (reads[index].sent + 1 == reads[index].beats);
   endfunction
 
@@ -428,7 +612,7 @@ module rsy_hbm
         reads[r_current].sent++;
         if (reads[r_current].sent == reads[r_current].beats) begin
           read_id_busy[reads[r_current].id] = 0;
-          if (reads[r_current].id < RSY_TAGS) spectrum_outstanding--;
+          if (reads[r_current].id < (DEDISPERSION ? ROW_TAGS : RSY_TAGS)) spectrum_outstanding--;
           reads.delete(r_current);
         end
         r_current = -1;
