@@ -1,0 +1,2 @@
+dv/dd/checkers/rsy_dd_top_axi_chk.sv
+dv/dd/checkers/rsy_dd_top_flow_chk.sv
