@@ -72,11 +72,17 @@ def expand(template, **values):
     return template.format(**values)
 
 
-def float_checks(log_text, model, log_handle):
+# "FLOATCHECK <file>" runs the default model on the file, "FLOATCHECK <file> <model.py>" the
+# model named
+def float_checks(log_text, default_model, log_handle):
     problems = []
-    for path in re.findall(r"^FLOATCHECK\s+(\S+)", log_text, re.M):
+    for path, named in re.findall(r"^FLOATCHECK[ \t]+(\S+)(?:[ \t]+(\S+))?", log_text, re.M):
+        model = named or default_model
         if not os.path.isfile(path):
             problems.append(f"float check file {path} is missing")
+            continue
+        if not os.path.isfile(model):
+            problems.append(f"float check model {model} is missing")
             continue
         result = subprocess.run([sys.executable, model, path], capture_output=True, text=True)
         log_handle.write(f"\n== float model on {path} (exit {result.returncode})\n")
