@@ -1,1 +1,2 @@
+rtl/dd/job/rsy_dd_job_check.v
 rtl/dd/job/rsy_dd_job.v
