@@ -286,6 +286,9 @@ module rsy_sched_tb;
   bit extra_charge_valid = 1'b0;
   logic extra_charge_slot;
   logic [RSY_CHARGE_W-1:0] extra_charge_cycles;
+  // jobs ended by the test alone: no automatic charge or done, the job idle at once
+  bit manual_jobs = 1'b0;
+  bit [JS-1:0] done_request = '0;
   int disp_log[$];
   int disp_bins[$];
   int disp_slot_expected = 0;
@@ -400,11 +403,14 @@ module rsy_sched_tb;
           pref_job_idle[s] <= 1'b1;
         end
         if (done_sent[s] && idle_late[s] > 0) idle_late[s]--;
-        if (job_left[s] == 0 && !done_sent[s]) begin
+        if (manual_jobs) begin
+          pref_job_idle[s] <= 1'b1;
+        end
+        if (job_left[s] == 0 && !done_sent[s] && !manual_jobs) begin
           cand_job_done[s] <= 1'b1;
           done_sent[s] = 1'b1;
         end
-        if (job_left[s] <= 2 && !charge_sent[s] && !lkp_charge_valid) begin
+        if (job_left[s] <= 2 && !charge_sent[s] && !lkp_charge_valid && !manual_jobs) begin
           lkp_charge_valid <= 1'b1;
           lkp_charge_slot <= s[0];
           lkp_charge_cycles <= charge_cycles[job_queue[s]][RSY_CHARGE_W-1:0];
@@ -416,6 +422,13 @@ module rsy_sched_tb;
         end
       end
     end
+    end
+    for (int s = 0; s < JS; s++) begin
+      if (done_request[s] && job_live[s]) begin
+        cand_job_done[s] <= 1'b1;
+        done_sent[s] = 1'b1;
+        done_request[s] = 1'b0;
+      end
     end
   end
 
@@ -805,6 +818,171 @@ module rsy_sched_tb;
     wait_dispatches(1, 4000);
   endtask
 
+  // Two jobs of one slot end in quick succession while the visits stream. Slot 0 holds job A
+  // of queue T and slot 1 job B of queue U, both queues draining with their next descriptor
+  // held, so that only charges move their deficits. Queue R waits with job C, which the visits
+  // reach last. A's charge, B's charge and A's release are swept against each other, and C is
+  // charged (and in odd trials failed) in the first to fourth cycle after its dispatch into slot 0. Every
+  // deficit is then compared with the specification's arithmetic.
+  function automatic logic [RSY_DEFICIT_W-1:0] deficit_of(int q);
+    return dut.q_deficit[q*RSY_DEFICIT_W+:RSY_DEFICIT_W];
+  endfunction
+
+  function automatic longint after_charge(longint deficit, longint amount);
+    longint floor_value;
+    floor_value = -(longint'(1) << (RSY_DEFICIT_W - 1));
+    return (deficit - amount < floor_value) ? floor_value : deficit - amount;
+  endfunction
+
+  // requests are set after the rising edge, so the slot model takes them at the next falling one
+  task automatic charge_now(int s, int amount);
+    extra_charge_slot = s[0];
+    extra_charge_cycles = amount[RSY_CHARGE_W-1:0];
+    extra_charge_valid = 1'b1;
+  endtask
+
+  task automatic next_cycle();
+    @(posedge clk);
+    #1;
+  endtask
+
+  int turnover_waiting = 0;
+  int turnover_streaming = 0;
+
+  task automatic turnover_trial(int a_release, int b_offset, int c_delay, int trial);
+    int u;
+    int t;
+    int r;
+    int nbins;
+    int quantum;
+    int charge_a;
+    int charge_b;
+    int charge_c;
+    int dispatched;
+    int step;
+    bit b_sent;
+    bit streamed;
+    longint start_t;
+    longint start_u;
+    longint start_r;
+    longint expect_r;
+    string what;
+
+    reset_all();
+    manual_jobs = 1'b1;
+    u = 0;
+    t = 1;
+    r = QN - 1;
+    nbins = 2 * B;
+    quantum = 4 * B;
+    // the floor is reached in every eighth trial
+    charge_a = (trial % 8 == 7) ? 24'hffffff : 100 + trial;
+    charge_b = 300 + trial;
+    charge_c = (trial % 8 == 3) ? 24'hffffff : 500 + trial;
+    what = $sformatf("turnover A release %0d, B charge %0d, C charge %0d", a_release, b_offset,
+                     c_delay);
+    for (int q = 0; q < QN; q++) set_queue(q, quantum, 10);
+    for (int q = 0; q < QN; q++) cand_q_enable[q] = (q != r);
+
+    // A into slot 0, then B into slot 1, each queue draining behind its next descriptor
+    post(t, make_desc(t, nbins));
+    post(t, make_desc(t, nbins));
+    wait_dispatches(1, 400);
+    check(job_live[0] && job_queue[0] == t, {what, ": job A not in slot 0"});
+    cand_q_drain[t] = 1'b1;
+    post(u, make_desc(u, nbins));
+    post(u, make_desc(u, nbins));
+    wait_dispatches(1, 400);
+    check(job_live[1] && job_queue[1] == u, {what, ": job B not in slot 1"});
+    cand_q_drain[u] = 1'b1;
+    post(r, make_desc(r, nbins));
+    post(r, make_desc(r, nbins));
+    cand_q_enable[r] = 1'b1;
+    wait_held(t, 400);
+    wait_held(u, 400);
+    wait_held(r, 400);
+    wait_cycles(2 * QN);
+    check(dut.u_drr.visit_ptr_q == QW'(t) && !dut.u_drr.visit_open,
+          {what, ": visits not parked at queue T"});
+    start_t = $signed(deficit_of(t));
+    start_u = $signed(deficit_of(u));
+    start_r = $signed(deficit_of(r));
+
+    // A's charge at step 3, B's at 3 + b_offset (a cycle later when it meets A's), A's
+    // release at 3 + a_release. The release starts the visits, which reach R last.
+    next_cycle();
+    dispatched = disp_log.size();
+    b_sent = 1'b0;
+    streamed = 1'b0;
+    step = 0;
+    while (disp_log.size() == dispatched && step < 8 * QN) begin
+      if (step == 3) charge_now(0, charge_a);
+      else if (step >= 3 + b_offset && !b_sent) begin
+        charge_now(1, charge_b);
+        b_sent = 1'b1;
+      end
+      if (step == 3 + a_release) done_request[0] = 1'b1;
+      next_cycle();
+      if (dut.u_drr.visit_open && (dut.u_drr.apply_valid_q || dut.u_drr.pend_valid_q != '0))
+        streamed = 1'b1;
+      step++;
+    end
+    check(b_sent, {what, ": B was not charged before C's dispatch"});
+    check(disp_log.size() == dispatched + 1 && disp_log[disp_log.size()-1] == r,
+          {what, ": job C of queue R was not dispatched"});
+    check(job_live[0] && job_queue[0] == r, {what, ": job C not in slot 0"});
+
+    // C is charged, and in odd trials failed, one to four cycles after its dispatch
+    cand_q_drain[r] = 1'b1;
+    if (trial % 2 == 1) fail_request[0] = 1'b1;
+    repeat (c_delay) next_cycle();
+    charge_now(0, charge_c);
+    @(negedge clk);
+    #1;
+    if ($signed(deficit_of(t)) == start_t) turnover_waiting++;
+    if (streamed) turnover_streaming++;
+    next_cycle();
+    done_request[0] = 1'b1;
+    wait_cycles(4 * QN);
+
+    // T and U pay their charges alone, R its quantum and bins at the dispatch, then C's charge
+    expect_r = start_r + quantum;
+    if (expect_r > quantum + (longint'(1) << 23)) expect_r = quantum + (longint'(1) << 23);
+    expect_r = after_charge(expect_r - nbins, charge_c);
+    check($signed(deficit_of(t)) == after_charge(start_t, charge_a),
+          $sformatf("%0s: queue %0d deficit %0d, expected %0d after A's charge of %0d", what, t,
+                    $signed(deficit_of(t)), after_charge(start_t, charge_a), charge_a));
+    check($signed(deficit_of(u)) == after_charge(start_u, charge_b),
+          $sformatf("%0s: queue %0d deficit %0d, expected %0d after B's charge of %0d", what, u,
+                    $signed(deficit_of(u)), after_charge(start_u, charge_b), charge_b));
+    check($signed(deficit_of(r)) == expect_r,
+          $sformatf("%0s: queue %0d deficit %0d, expected %0d after C's dispatch and charge of %0d",
+                    what, r, $signed(deficit_of(r)), expect_r, charge_c));
+
+    done_request[1] = 1'b1;
+    wait_cycles(4);
+    manual_jobs = 1'b0;
+  endtask
+
+  task automatic test_turnover();
+    int trial;
+    $display("test: two jobs of one slot end in quick succession while the visits stream");
+    trial = 0;
+    turnover_waiting = 0;
+    turnover_streaming = 0;
+    for (int a_release = 0; a_release <= 4; a_release++) begin
+      for (int b_offset = -3; b_offset <= 3; b_offset++) begin
+        for (int c_delay = 0; c_delay <= 3; c_delay++) begin
+          turnover_trial(a_release, b_offset, c_delay, trial);
+          trial++;
+        end
+      end
+    end
+    $display("turnover: %0d trials, %0d with a charge waiting while the visits ran, %0d with A's charge not yet in the deficit when C's charge came",
+             trial, turnover_streaming, turnover_waiting);
+    check(turnover_streaming > 0, "no trial had a charge waiting while the visits ran");
+  endtask
+
   task automatic test_abort_outstanding();
     int q;
     desc_t d;
@@ -1012,6 +1190,7 @@ module rsy_sched_tb;
     if (only == "all" || only == "charges") begin reset_all(); test_charges(); end
     if (only == "all" || only == "saturation") begin reset_all(); test_saturation(); end
     if (only == "all" || only == "phase") begin reset_all(); test_charge_phase(); end
+    if (only == "all" || only == "turnover") test_turnover();
     if (only == "all" || only == "abort") begin
       reset_all(); test_abort_outstanding();
       reset_all(); test_abort_held();
