@@ -89,6 +89,11 @@ Features and tests
    * - DRR shares within 0.02 and the wait bound (Queues and scheduling)
      - ``fairness_weights``, ``fairness_mixed``
      - Shares over 64 dispatched spectra
+   * - Every charge subtracted once from its own queue's deficit, also when
+       two jobs of one slot end close together (Queues and scheduling)
+     - Every test, ``random_queues``
+     - Scheduler checker (``a_charge_*``). The unit bench's ``turnover``
+       test and the proofs of ``dv/formal/sched/`` cover the same rule
    * - Blocked queues keep their deficit, empty queues keep a negative
        deficit, the deficit saturates, credit stalls are charged to the queue
      - ``ring_blocked_release``, ``isolation``, ``isolation_sparse``,
@@ -196,9 +201,14 @@ Verilator.
        per-interval quota. 1% of descriptor slots answer the completion write
        with an error
    * - Queue controls
-     - Disable and enable, drain and abort in 0.6% of host actions each, at
-       any time. Ring moves in 0.4%, taken only one time in five while
-       descriptors are posted
+     - Disable and enable and drain in 0.6% of host actions each, abort in
+       0.4%, at any time. Ring moves in 0.3%, taken only one time in five
+       while descriptors are posted
+   * - Quick slot turnover
+     - In 0.3% of host actions a zero-bin job and two jobs of one or two beats
+       are posted together, and the queue is aborted as soon as the last of
+       them is dispatched, so that jobs of one slot end close together while
+       the visits of other queues run
    * - Host service
      - A host action follows a wait of 4 cycles up to the queue's limit,
        which is 20 to 300 cycles for 70% of queues and 500 to 3,000 for the
@@ -305,6 +315,12 @@ dispatch, no other queue may be dispatched twice. The 16 cycles cover the
 visit pipeline. The test fails when no window can be used. Progress of every
 queue is bounded by the cycle watchdog (4,000,000 cycles, or ``+CYCLES``) and
 by a limit of 300,000 cycles on every wait for a status bit.
+
+Each run prints the shortest time between the charges of two jobs of one job
+slot, and counts the pairs that came within 64 cycles with visits between
+them. Every charge is followed into its queue's deficit by the scheduler
+checker (``a_charge_*`` in ``dv/checkers/rsy_sched_chk.sv``), and the
+testbench fails a charge for an empty slot or a second charge of one job.
 
 ``make regress SEEDS=N JOBS=J`` runs N seeds per build, starting at seed 1000
 (``SEED_BASE``), J at a time. It prints a line per run and ends with one

@@ -11,6 +11,27 @@ typedef struct {
 
 issue_job_t issue_order[$];
 
+// The scheduler's charge proofs take the charge as coming at most once per job and only for a
+// valid slot, a charge in a slot's dispatch cycle belonging to the job dispatched.
+bit [1:0] slot_charged = '0;
+
+always @(posedge clk) begin
+  if (in_reset) begin
+    slot_charged <= '0;
+  end else begin
+    for (int slot = 0; slot < 2; slot++) begin
+      automatic bit charged = u_dut.lkp_charge_valid === 1'b1 && u_dut.lkp_charge_slot == slot;
+      if (charged && (u_dut.sched_slot_valid[slot] !== 1'b1
+                      || (slot_charged[slot] && !(u_dut.sched_disp_valid === 1'b1
+                                                  && u_dut.sched_disp_slot == slot))))
+        fail($sformatf("charge for slot %0d, which is empty or was charged since its dispatch",
+                       slot));
+      if (u_dut.sched_disp_valid === 1'b1 && u_dut.sched_disp_slot == slot) slot_charged[slot] <= charged;
+      else if (charged) slot_charged[slot] <= 1'b1;
+    end
+  end
+end
+
 always @(posedge clk) begin
   if (host == null) begin
   end else if (in_reset) begin

@@ -271,6 +271,32 @@ always @(posedge clk) begin
   end
 end
 
+// the shortest time between the charges of two jobs of one slot, and how often two came
+// within 64 cycles while the visits ran
+longint unsigned rnd_slot_charge[2];
+longint unsigned rnd_charge_gap = 0;
+bit rnd_visits_ran[2];
+
+always @(posedge clk) begin
+  if (!rnd_active || in_reset) begin
+    rnd_slot_charge = '{0, 0};
+    rnd_visits_ran = '{0, 0};
+  end else begin
+    for (int slot = 0; slot < 2; slot++)
+      if (u_dut.u_sched.u_drr.visit_open === 1'b1) rnd_visits_ran[slot] = 1;
+    if (u_dut.lkp_charge_valid === 1'b1) begin
+      automatic int unsigned slot = u_dut.lkp_charge_slot;
+      if (rnd_slot_charge[slot] != 0) begin
+        automatic longint unsigned gap = cycles - rnd_slot_charge[slot];
+        if (rnd_charge_gap == 0 || gap < rnd_charge_gap) rnd_charge_gap = gap;
+        if (gap < 64 && rnd_visits_ran[slot]) rnd_count("two charges of one slot within 64 cycles");
+      end
+      rnd_slot_charge[slot] = cycles;
+      rnd_visits_ran[slot] = 0;
+    end
+  end
+end
+
 // stimulus
 
 function automatic int unsigned rnd_beats();
@@ -318,12 +344,13 @@ function automatic rsy_spectrum rnd_spectrum(int unsigned nbins, bit fresh);
   return spectrum_cache[key];
 endfunction
 
-// a job of the queue's current ring, with its side conditions drawn
-function automatic rsy_job rnd_make_job(int unsigned queue);
+// a job of the queue's current ring, with its side conditions drawn, or a valid job of the
+// given number of beats
+function automatic rsy_job rnd_make_job(int unsigned queue, int unsigned beats = 0);
   rsy_queue_state state = host.queues[queue];
-  int unsigned nbins = rnd_beats() * BINS_PER_BEAT;
+  int unsigned nbins = (beats != 0 ? beats : rnd_beats()) * BINS_PER_BEAT;
   int unsigned thresh[];
-  int unsigned pick = rnd.range(0, 99);
+  int unsigned pick = beats != 0 ? 50 : rnd.range(0, 99);
   bit read_error = pick >= 94;
   rsy_spectrum spectrum = rnd_spectrum(nbins, read_error);
   rsy_job job;
@@ -872,6 +899,38 @@ task automatic rnd_abort(int unsigned queue);
   rnd_write_ctrl(queue, 32'h1);
 endtask
 
+// A zero-bin job and two short ones, then an abort as soon as the last is dispatched, so that
+// jobs of one slot end close together while the visits of other queues run
+task automatic rnd_turnover(int unsigned queue);
+  rsy_queue_state state = host.queues[queue];
+  int unsigned target = rq_dispatch_count[queue];
+  longint unsigned limit = cycles + 50000;
+  longint unsigned served = cycles;
+  rnd_count("quick turnover");
+  for (int j = 0; j < 3; j++) begin
+    rsy_job job;
+    if (16'(state.desc_tail - state.desc_head) >= (1 << state.desc_size_log2)
+        || rq_posted[queue] >= rq_budget[queue])
+      break;
+    job = rnd_make_job(queue, j == 0 ? 1 : rnd.range(1, 2));
+    if (j == 0) job.nbins = 0;
+    host.post(job, 0);
+    rq_posted[queue]++;
+    target++;
+  end
+  host.ring(queue);
+  while (rq_dispatch_count[queue] < target && cycles < limit && rq_halt_cycle[queue] == 0) begin
+    @(posedge clk);
+    if (cycles > served + 2000) begin
+      rnd_serve(queue);
+      served = cycles;
+    end
+  end
+  if (rq_dispatch_count[queue] < target) return;
+  rnd_count("quick turnover aborted at its last dispatch");
+  rnd_abort(queue);
+endtask
+
 task automatic rnd_drain(int unsigned queue);
   longint unsigned drained;
   rnd_count("drain");
@@ -972,8 +1031,10 @@ task automatic rnd_agent(int unsigned queue);
       rnd_pause(queue);
     end else if (pick < 990) begin
       rnd_drain(queue);
-    end else if (pick < 996) begin
+    end else if (pick < 994) begin
       rnd_abort(queue);
+    end else if (pick < 997) begin
+      rnd_turnover(queue);
     end else if (host.queues[queue].pending.size() == 0 || rnd.percent(20)) begin
       rnd_move(queue, "ring move");
     end
@@ -1302,6 +1363,8 @@ task automatic test_random_queues();
              drops[0], drops[1], cut_jobs.size());
   end
   foreach (rs_events[name]) $display("%0s: %0s %0d", test_name, name, rs_events[name]);
+  $display("%0s: shortest time between the charges of two jobs of one slot %0d cycles", test_name,
+           rnd_charge_gap);
   $display("%0s: wait bound checked on %0d dispatches, %0d not in a checkable window", test_name,
            rs_windows, rs_skipped_windows);
   rnd_active = 0;
