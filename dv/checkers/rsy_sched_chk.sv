@@ -416,27 +416,153 @@ bind rsy_sched rsy_sched_chk #(
 // deficit charges inside the scheduling unit
 module rsy_sched_drr_chk #(
   parameter int QN = 8,
-  parameter int JS = 2
+  parameter int QW = 3,
+  parameter int JS = 2,
+  parameter int CW = 24,
+  parameter int DW = 26,
+  parameter int CHARGE_WAIT = 16
 ) (
   input logic clk,
   input logic rst_n,
   input logic charge_valid,
   input logic charge_slot,
+  input logic [QW-1:0] charge_queue,
+  input logic [CW-1:0] charge_cycles,
   input logic [JS-1:0] pend_valid_q,
+  input logic [JS*QW-1:0] pend_queue_q,
+  input logic [JS*CW-1:0] pend_cycles_q,
   input logic pick_load,
   input logic pick_slot,
+  input logic apply_valid_q,
+  input logic apply_valid,
+  input logic [QN-1:0] apply_select_q,
+  input logic [CW-1:0] apply_cycles_q,
   input logic write_valid_q,
   input logic [QN-1:0] write_select_q,
   input logic v2_valid_q,
   input logic v2_take,
   input logic [QN-1:0] v2_select_q,
   input logic disp_commit,
-  input logic [QN-1:0] d_select_q
+  input logic [QN-1:0] d_select_q,
+  input logic [QN*DW-1:0] q_deficit
 );
+
+  localparam logic [DW-1:0] DEFICIT_MIN = {1'b1, {(DW - 1) {1'b0}}};
 
   logic [QN-1:0] visit_write;
 
   assign visit_write = ((v2_valid_q && !v2_take) ? v2_select_q : '0) | (disp_commit ? d_select_q : '0);
+
+  // every charge followed from its slot entry to its queue's deficit
+  logic [JS-1:0] entry_valid_q;
+  logic [QW-1:0] entry_queue_q[JS];
+  logic [CW-1:0] entry_cycles_q[JS];
+  logic [7:0] entry_age_q[JS];
+  logic held_valid_q;
+  logic [QW-1:0] held_queue_q;
+  logic [CW-1:0] held_cycles_q;
+  logic [7:0] held_age_q;
+  logic stored_valid_q;
+  logic [QW-1:0] stored_queue_q;
+  logic [DW-1:0] stored_value_q;
+  logic [7:0] stored_age_q;
+  logic [2:0] issued_q;
+  logic [2:0] written_q;
+  logic [DW-1:0] held_deficit;
+  logic [DW+1:0] held_diff;
+  logic [DW-1:0] held_result;
+  logic [2:0] in_flight;
+  logic [JS-1:0] entry_error;
+  logic wait_over;
+
+  assign held_deficit = q_deficit[held_queue_q*DW+:DW];
+  assign held_diff = {{2{held_deficit[DW-1]}}, held_deficit} - (DW + 2)'(held_cycles_q);
+  assign held_result = (held_diff[DW+1:DW-1] == 3'b000 || held_diff[DW+1:DW-1] == 3'b111)
+                     ? held_diff[DW-1:0] : DEFICIT_MIN;
+  assign in_flight = 3'(pend_valid_q[0]) + 3'(pend_valid_q[JS-1]) + 3'(apply_valid_q) +
+                     3'(write_valid_q);
+
+  always_comb begin
+    wait_over = held_valid_q && held_age_q > 8'(CHARGE_WAIT);
+    for (int s = 0; s < JS; s++) begin
+      entry_error[s] = pend_valid_q[s] != entry_valid_q[s] ||
+                       (entry_valid_q[s] && (pend_queue_q[s*QW+:QW] != entry_queue_q[s] ||
+                                             pend_cycles_q[s*CW+:CW] != entry_cycles_q[s]));
+      if (entry_valid_q[s] && entry_age_q[s] > 8'(CHARGE_WAIT)) wait_over = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_valid_q <= '0;
+      for (int s = 0; s < JS; s++) begin
+        entry_queue_q[s] <= '0;
+        entry_cycles_q[s] <= '0;
+        entry_age_q[s] <= '0;
+      end
+      held_valid_q <= 1'b0;
+      held_queue_q <= '0;
+      held_cycles_q <= '0;
+      held_age_q <= '0;
+      stored_valid_q <= 1'b0;
+      stored_queue_q <= '0;
+      stored_value_q <= '0;
+      stored_age_q <= '0;
+      issued_q <= '0;
+      written_q <= '0;
+    end else begin
+      issued_q <= issued_q + 3'(charge_valid);
+      written_q <= written_q + 3'(write_valid_q);
+      for (int s = 0; s < JS; s++) begin
+        if (entry_valid_q[s] && entry_age_q[s] != 8'hff) entry_age_q[s] <= entry_age_q[s] + 8'd1;
+      end
+      if (held_valid_q && held_age_q != 8'hff) held_age_q <= held_age_q + 8'd1;
+
+      if (pick_load) begin
+        entry_valid_q[pick_slot] <= 1'b0;
+        held_valid_q <= entry_valid_q[pick_slot];
+        held_queue_q <= entry_queue_q[pick_slot];
+        held_cycles_q <= entry_cycles_q[pick_slot];
+        held_age_q <= entry_age_q[pick_slot] + 8'd1;
+      end else if (apply_valid) begin
+        held_valid_q <= 1'b0;
+      end
+      if (charge_valid) begin
+        entry_valid_q[charge_slot] <= 1'b1;
+        entry_queue_q[charge_slot] <= charge_queue;
+        entry_cycles_q[charge_slot] <= charge_cycles;
+        entry_age_q[charge_slot] <= '0;
+      end
+
+      // the result is due in the deficit two cycles after the apply
+      stored_valid_q <= apply_valid;
+      if (apply_valid) begin
+        stored_queue_q <= held_queue_q;
+        stored_value_q <= held_result;
+        stored_age_q <= held_age_q + 8'd1;
+      end
+    end
+  end
+
+  // the value written by the charge path lands in the cycle after the write stage
+  logic check_valid_q;
+  logic [QW-1:0] check_queue_q;
+  logic [DW-1:0] check_value_q;
+  logic [7:0] check_age_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_valid_q <= 1'b0;
+      check_queue_q <= '0;
+      check_value_q <= '0;
+      check_age_q <= '0;
+    end else begin
+      check_valid_q <= stored_valid_q;
+      check_queue_q <= stored_queue_q;
+      check_value_q <= stored_value_q;
+      check_age_q <= stored_age_q + 8'd1;
+    end
+  end
 
   a_charge_one_writer :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -448,11 +574,40 @@ module rsy_sched_drr_chk #(
     charge_valid |-> !pend_valid_q[charge_slot] || (pick_load && pick_slot == charge_slot))
   else $error("sched: a charge replaced one of its slot still waiting");
 
+  a_charge_held :
+  assert property (@(posedge clk) disable iff (!rst_n) entry_error == '0)
+  else $error("sched: a slot's waiting charge differs from the charge issued");
+
+  a_charge_applied :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (apply_valid_q == held_valid_q) &&
+    (!held_valid_q || (apply_select_q == QN'(1) << held_queue_q && apply_cycles_q == held_cycles_q)) &&
+    (!apply_valid || (visit_write & apply_select_q) == '0) &&
+    (!stored_valid_q || (write_valid_q && write_select_q == QN'(1) << stored_queue_q)))
+  else $error("sched: a charge was applied to another queue, with another amount or twice");
+
+  a_charge_stored :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    check_valid_q |-> q_deficit[check_queue_q*DW+:DW] == check_value_q)
+  else $error("sched: a deficit after its charge differs from the saturated difference");
+
+  a_charge_count :
+  assert property (@(posedge clk) disable iff (!rst_n) 3'(issued_q - written_q) == in_flight)
+  else $error("sched: charges issued and charges written differ by more than those held");
+
+  // counted from the cycle after the charge to the cycle its result is in the deficit
+  a_charge_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) !wait_over && !(check_valid_q && check_age_q > 8'(CHARGE_WAIT)))
+  else $error("sched: a charge waited more than %0d cycles to be applied", CHARGE_WAIT);
+
 endmodule
 
 bind rsy_sched_drr rsy_sched_drr_chk #(
   .QN(RSY_QUEUES),
-  .JS(RSY_JOB_SLOTS)
+  .QW(RSY_QW),
+  .JS(RSY_JOB_SLOTS),
+  .CW(RSY_CHARGE_W),
+  .DW(RSY_DEFICIT_W)
 ) u_drr_chk (
   .*
 );
