@@ -1,0 +1,80 @@
+module rsy_dd_regs_chk #(
+  parameter int IRQ_W = 4
+) (
+  input logic clk,
+  input logic rst_n,
+  input logic apb_psel,
+  input logic apb_penable,
+  input logic apb_pwrite,
+  input logic [31:0] apb_prdata,
+  input logic apb_pready,
+  input logic apb_pslverr,
+  input logic irq,
+  input logic job_busy,
+  input logic job_ev_done,
+  input logic job_ev_error,
+  input logic job_ev_halt,
+  input logic job_ev_abort_done,
+  input logic regs_enable,
+  input logic regs_abort,
+  input logic regs_ring_write,
+  input logic [15:0] regs_desc_tail,
+  input logic [IRQ_W-1:0] irq_status_q,
+  input logic [IRQ_W-1:0] irq_enable_q
+);
+  logic [IRQ_W-1:0] events;
+  logic write_done;
+
+  assign events = {job_ev_abort_done, job_ev_halt, job_ev_error, job_ev_done};
+  assign write_done = apb_psel && apb_penable && apb_pready && apb_pwrite && !apb_pslverr;
+
+  // reset
+  a_pready_reset :
+  assert property (@(posedge clk) !rst_n |-> !apb_pready);
+
+  a_irq_reset :
+  assert property (@(posedge clk) !rst_n |-> !irq);
+
+  // exactly one wait state
+  a_one_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    apb_psel && apb_penable && !apb_pready |=> apb_pready);
+
+  a_ready_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    apb_pready |-> apb_psel && apb_penable && $past(apb_psel && apb_penable && !apb_pready));
+
+  a_slverr_with_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_pslverr |-> apb_pready);
+
+  a_rdata_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    apb_pready && (apb_pwrite || apb_pslverr) |-> apb_prdata == '0);
+
+  // control pulses follow an accepted write
+  a_abort_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    regs_abort |-> $past(write_done) && !regs_enable);
+
+  a_abort_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_abort |=> !regs_abort);
+
+  a_ring_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    regs_ring_write |-> $past(write_done) && regs_desc_tail == '0 && !regs_enable &&
+        $past(!job_busy, 2));
+
+  // interrupt
+  a_irq_level :
+  assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status_q & irq_enable_q));
+
+  a_event_wins :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    events != '0 |=> (irq_status_q & $past(events)) == $past(events));
+endmodule
+
+bind rsy_dd_regs rsy_dd_regs_chk #(
+  .IRQ_W(RSY_DD_IRQ_W)
+) u_chk (
+  .*
+);
