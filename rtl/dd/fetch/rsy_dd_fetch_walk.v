@@ -1,0 +1,348 @@
+module rsy_dd_fetch_walk (
+  clk,
+  rst_n,
+  job_start,
+  job_active,
+  job_invalid,
+  job_stop,
+  job_in_base,
+  job_in_pitch,
+  job_len,
+  job_tout,
+  job_c,
+  job_s,
+  job_k,
+  job_narrow,
+  job_table,
+  gen_room,
+  tab_rd_ready,
+  tab_rd_data,
+  tab_rd_valid,
+  tab_rd_beat,
+  tab_rd_half,
+  tab_rd_last,
+  walk_reserve,
+  walk_write,
+  walk_beat,
+  walk_beats,
+  walk_lane,
+  walk_range
+);
+  `include "rsy_dd_params.vh"
+
+  localparam R = RSY_DD_R;
+  localparam RW = RSY_DD_ROW_W;
+  localparam CW = RSY_DD_CROW_W;
+  localparam QW = CW - RSY_DD_LOG2R;
+  localparam AW = RSY_DD_AXI_AW;
+  localparam PW = RSY_DD_PITCH_W;
+  localparam LENW = RSY_DD_LEN_W;
+  localparam OW = RSY_DD_OFFSET_W;
+  localparam LW = RSY_DD_LANE_W;
+  localparam BEAT_SHIFT = RSY_DD_LOG2_BEAT_S16 + 1;
+  localparam BA_W = AW - BEAT_SHIFT;
+  localparam NB_W = LENW + 2 - BEAT_SHIFT;
+  localparam BYTES_W = LENW + 1;
+  localparam SLICE_W = R * OW;
+
+  // the row number is split into three 4-bit digits for the pitch product
+  localparam ROW_PAD_W = 12;
+  localparam PP_W = PW + 4;
+
+  localparam [1:0] SL_FETCH = 2'd0;
+  localparam [1:0] SL_WAIT = 2'd1;
+  localparam [1:0] SL_CHECK = 2'd2;
+  localparam [1:0] SL_READY = 2'd3;
+
+  input wire clk;
+  input wire rst_n;
+  input wire job_start;
+  input wire job_active;
+  input wire job_invalid;
+  input wire job_stop;
+  input wire [AW-1:0] job_in_base;
+  input wire [PW-1:0] job_in_pitch;
+  input wire [LENW-1:0] job_len;
+  input wire [LENW-1:0] job_tout;
+  input wire [3:0] job_c;
+  input wire [3:0] job_s;
+  input wire [RSY_DD_K_W-1:0] job_k;
+  input wire job_narrow;
+  input wire job_table;
+  input wire [R-1:0] gen_room;
+  input wire tab_rd_ready;
+  input wire [SLICE_W-1:0] tab_rd_data;
+  output wire tab_rd_valid;
+  output wire [QW-2:0] tab_rd_beat;
+  output wire tab_rd_half;
+  output wire tab_rd_last;
+  output wire [R-1:0] walk_reserve;
+  output wire [R-1:0] walk_write;
+  output wire [BA_W-1:0] walk_beat;
+  output wire [NB_W-1:0] walk_beats;
+  output wire [LW-1:0] walk_lane;
+  output reg walk_range;
+
+  // job constants, loaded the cycle after the start
+  reg start_q;
+  reg [BYTES_W-1:0] bytes_m1_q;
+  reg [BYTES_W-1:0] limit_q;
+  reg limit_neg_q;
+  reg [QW-1:0] last_q;
+
+  // walk position
+  reg run_q;
+  reg [QW-1:0] group_q;
+  reg [RW-1:0] row_q;
+  reg [1:0] slice_state_q;
+  reg [SLICE_W-1:0] slice_q;
+
+  // address pipeline
+  reg v1_q;
+  reg [RW-1:0] p1_q;
+  reg [CW-1:0] in_row1_q;
+  reg [RW-1:0] i1_q;
+  reg [CW-1:0] j1_q;
+  reg v2_q;
+  reg [RW-1:0] p2_q;
+  reg [OW-1:0] start2_q;
+  reg [PP_W-1:0] pp_low2_q;
+  reg [PP_W-1:0] pp_mid2_q;
+  reg [AW-9:0] pp_high2_q;
+  reg v3_q;
+  reg [RW-1:0] p3_q;
+  reg [AW-1:0] sum_a3_q;
+  reg [AW-1:0] sum_b3_q;
+  reg [NB_W-1:0] beats3_q;
+  reg [LW-1:0] lane3_q;
+
+  wire [LENW:0] window;
+  wire [BYTES_W:0] limit_diff;
+  wire slice_go;
+  wire emit;
+  wire group_end;
+  wire [CW-1:0] net_row;
+  wire [CW-1:0] group;
+  wire [CW-1:0] k_mask;
+  wire [CW-1:0] s_mask;
+  wire [CW-1:0] i_now;
+  wire [CW-1:0] in_row;
+  wire [R-1:0] too_far;
+  wire range_fail;
+
+  // window length and the table limit
+  assign window = {1'b0, job_tout} + ({{LENW{1'b0}}, 1'b1} << job_k) - 1'b1;
+  assign limit_diff = {2'b00, job_len} - {1'b0, window};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_q     <= 1'b0;
+      bytes_m1_q  <= {BYTES_W{1'b0}};
+      limit_q     <= {BYTES_W{1'b0}};
+      limit_neg_q <= 1'b0;
+      last_q      <= {QW{1'b0}};
+    end else begin
+      start_q <= job_start;
+      if (start_q) begin
+        bytes_m1_q  <= job_narrow ? window - 1'b1 : {window[LENW-1:0], 1'b0} - 1'b1;
+        limit_q     <= limit_diff[BYTES_W-1:0];
+        limit_neg_q <= limit_diff[BYTES_W];
+        last_q      <= ({{(QW - 1) {1'b0}}, 1'b1} << (job_c - RSY_DD_LOG2R[3:0])) - 1'b1;
+      end
+    end
+  end
+
+  // table slice of the group, read once per super-group
+  assign tab_rd_valid = run_q && !job_stop && (slice_state_q == SL_FETCH);
+  assign tab_rd_beat = group_q[QW-1:1];
+  assign tab_rd_half = group_q[0];
+  assign tab_rd_last = group_q[0] || (group_q == last_q);
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < R; lane = lane + 1) begin : g_range
+      assign too_far[lane] = limit_neg_q ||
+          ({{(BYTES_W - OW) {1'b0}}, slice_q[lane*OW+:OW]} > limit_q);
+    end
+  endgenerate
+
+  assign range_fail = |too_far;
+  assign slice_go = (slice_state_q == SL_READY);
+
+  // one row a cycle, and a super-group only once every generator has room for it
+  assign emit = run_q && !job_stop && slice_go && ((row_q != {RW{1'b0}}) || (&gen_room));
+  assign group_end = emit && (row_q == R[RW-1:0] - 1'b1);
+  assign walk_reserve = emit ? ({{(R - 1) {1'b0}}, 1'b1} << row_q) : {R{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q <= 1'b0;
+      group_q <= {QW{1'b0}};
+      row_q <= {RW{1'b0}};
+      slice_state_q <= SL_READY;
+      slice_q <= {SLICE_W{1'b0}};
+      walk_range <= 1'b0;
+    end else begin
+      walk_range <= 1'b0;
+      if (job_start) begin
+        run_q <= 1'b0;
+      end else if (start_q) begin
+        run_q <= job_active && !job_invalid;
+        group_q <= {QW{1'b0}};
+        row_q <= {RW{1'b0}};
+        slice_state_q <= job_table ? SL_FETCH : SL_READY;
+      end else begin
+        case (slice_state_q)
+          SL_FETCH: begin
+            if (tab_rd_valid && tab_rd_ready) begin
+              slice_state_q <= SL_WAIT;
+            end
+          end
+          SL_WAIT: begin
+            slice_q <= tab_rd_data;
+            slice_state_q <= SL_CHECK;
+          end
+          SL_CHECK: begin
+            if (run_q && !job_stop && range_fail) begin
+              walk_range <= 1'b1;
+              run_q <= 1'b0;
+            end
+            slice_state_q <= SL_READY;
+          end
+          default: begin
+          end
+        endcase
+        if (emit) begin
+          row_q <= row_q + 1'b1;
+        end
+        if (group_end) begin
+          if (group_q == last_q) begin
+            run_q <= 1'b0;
+          end else begin
+            group_q <= group_q + 1'b1;
+            if (job_table) begin
+              slice_state_q <= SL_FETCH;
+            end
+          end
+        end
+        if (job_stop || !job_active) begin
+          run_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // input row of network row p: group n >> k, member n mod 2^k
+  assign net_row = {group_q, row_q};
+  assign k_mask = ({{(CW - 1) {1'b0}}, 1'b1} << job_k) - 1'b1;
+  assign s_mask = ({{(CW - 1) {1'b0}}, 1'b1} << job_s) - 1'b1;
+  assign group = net_row >> job_k;
+  assign i_now = net_row & k_mask;
+  assign in_row = ((group & ~s_mask) << job_k) | (i_now << job_s) | (group & s_mask);
+
+  // stage 1: start sample and the pitch digit products
+  wire [OW-1:0] ij_product;
+  wire [OW-1:0] start_now;
+  wire [ROW_PAD_W-1:0] row_pad;
+  wire [PP_W-1:0] pp_low;
+  wire [PP_W-1:0] pp_mid;
+  wire [AW-9:0] pp_high;
+
+  // i*j stays below C, and only the low 32 bits of the top digit's product reach the address
+  assign ij_product = {{(OW - RW) {1'b0}}, i1_q} * {{(OW - CW) {1'b0}}, j1_q};
+  assign start_now = job_table ? slice_q[p1_q*OW+:OW] : ij_product;
+  assign row_pad = {{(ROW_PAD_W - CW) {1'b0}}, in_row1_q};
+  assign pp_low = {4'd0, job_in_pitch} * {{PW{1'b0}}, row_pad[3:0]};
+  assign pp_mid = {4'd0, job_in_pitch} * {{PW{1'b0}}, row_pad[7:4]};
+  assign pp_high = job_in_pitch * {{(PW - 4) {1'b0}}, row_pad[11:8]};
+
+  // stage 2: byte offset, beat count, lane and two partial sums
+  wire [OW:0] start_bytes;
+  wire [BEAT_SHIFT-1:0] beat_offset;
+  // the bits below the beat are dropped from the end offset and the address
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [BYTES_W:0] end_offset;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [NB_W-1:0] beats_now;
+  wire [LW-1:0] lane_now;
+  wire [AW-1:0] pp_0;
+  wire [AW-1:0] pp_1;
+  wire [AW-1:0] pp_2;
+
+  assign start_bytes = job_narrow ? {1'b0, start2_q} : {start2_q, 1'b0};
+  assign beat_offset = start_bytes[BEAT_SHIFT-1:0];
+  assign end_offset = {{(BYTES_W + 1 - BEAT_SHIFT) {1'b0}}, beat_offset} + {1'b0, bytes_m1_q};
+  assign beats_now = end_offset[BYTES_W:BEAT_SHIFT] + 1'b1;
+  assign lane_now = job_narrow ? beat_offset[LW-1:0] : {1'b0, beat_offset[BEAT_SHIFT-1:1]};
+  assign pp_0 = {{(AW - PP_W) {1'b0}}, pp_low2_q};
+  assign pp_1 = {pp_mid2_q, 4'd0};
+  assign pp_2 = {pp_high2_q, 8'd0};
+
+  // stage 3: byte address of the window's first sample
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [AW-1:0] first_byte;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign first_byte = sum_a3_q + sum_b3_q;
+  assign walk_beat = first_byte[AW-1:BEAT_SHIFT];
+  assign walk_beats = beats3_q;
+  assign walk_lane = lane3_q;
+  assign walk_write = v3_q ? ({{(R - 1) {1'b0}}, 1'b1} << p3_q) : {R{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      v1_q <= 1'b0;
+      v2_q <= 1'b0;
+      v3_q <= 1'b0;
+    end else if (job_start) begin
+      v1_q <= 1'b0;
+      v2_q <= 1'b0;
+      v3_q <= 1'b0;
+    end else begin
+      v1_q <= emit;
+      v2_q <= v1_q;
+      v3_q <= v2_q;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p1_q <= {RW{1'b0}};
+      in_row1_q <= {CW{1'b0}};
+      i1_q <= {RW{1'b0}};
+      j1_q <= {CW{1'b0}};
+      p2_q <= {RW{1'b0}};
+      start2_q <= {OW{1'b0}};
+      pp_low2_q <= {PP_W{1'b0}};
+      pp_mid2_q <= {PP_W{1'b0}};
+      pp_high2_q <= {(AW - 8) {1'b0}};
+      p3_q <= {RW{1'b0}};
+      sum_a3_q <= {AW{1'b0}};
+      sum_b3_q <= {AW{1'b0}};
+      beats3_q <= {NB_W{1'b0}};
+      lane3_q <= {LW{1'b0}};
+    end else begin
+      if (emit) begin
+        p1_q <= row_q;
+        in_row1_q <= in_row;
+        i1_q <= i_now[RW-1:0];
+        j1_q <= group & s_mask;
+      end
+      if (v1_q) begin
+        p2_q <= p1_q;
+        start2_q <= start_now;
+        pp_low2_q <= pp_low;
+        pp_mid2_q <= pp_mid;
+        pp_high2_q <= pp_high;
+      end
+      if (v2_q) begin
+        p3_q <= p2_q;
+        sum_a3_q <= pp_0 + pp_1;
+        sum_b3_q <= job_in_base + pp_2 + {{(AW - OW - 1) {1'b0}}, start_bytes};
+        beats3_q <= beats_now;
+        lane3_q <= lane_now;
+      end
+    end
+  end
+
+endmodule
