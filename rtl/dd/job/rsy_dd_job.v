@@ -140,6 +140,8 @@ module rsy_dd_job (
   reg [PTR_W-1:0] fetch_ptr_q;
 
   // descriptor read and hold
+  reg prep_q;
+  reg [PTR_W-1:0] slot_q;
   reg desc_out_q;
   reg stale_q;
   reg beat_q;
@@ -231,18 +233,27 @@ module rsy_dd_job (
 
   // descriptor request
   assign size_mask = ~({PTR_W{1'b1}} << regs_desc_size);
-  assign fetch_addr = regs_desc_base + {{(AW - PTR_W - AS) {1'b0}}, fetch_ptr_q & size_mask, {AS{1'b0}}};
+  assign fetch_addr = regs_desc_base + {{(AW - PTR_W - AS) {1'b0}}, slot_q, {AS{1'b0}}};
   assign fetch_go = regs_enable && !halted && !abort_busy_q && !ctrl_event
-      && (fetch_ptr_q != regs_desc_tail) && !job_desc_req && !desc_out_q && !check_busy && !held_q;
+      && (fetch_ptr_q != regs_desc_tail) && !prep_q && !job_desc_req && !desc_out_q && !check_busy
+      && !held_q;
 
+  // the slot is masked a cycle ahead of the address add
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      prep_q <= 1'b0;
+      slot_q <= {PTR_W{1'b0}};
       job_desc_req <= 1'b0;
       job_desc_addr_req <= {AW{1'b0}};
       desc_out_q <= 1'b0;
       stale_q <= 1'b0;
     end else begin
+      prep_q <= fetch_go;
       if (fetch_go) begin
+        slot_q <= fetch_ptr_q & size_mask;
+      end
+
+      if (prep_q && regs_enable && !ctrl_event) begin
         job_desc_req <= 1'b1;
         job_desc_addr_req <= fetch_addr;
       end else if (fetch_desc_ack) begin
@@ -527,7 +538,7 @@ module rsy_dd_job (
         job_abort_done <= 1'b0;
       end
 
-      job_busy <= job_active || job_desc_req || desc_out_q || check_busy || !fetch_idle
+      job_busy <= job_active || prep_q || job_desc_req || desc_out_q || check_busy || !fetch_idle
           || !out_writes_idle;
     end
   end

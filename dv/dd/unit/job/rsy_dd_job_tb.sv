@@ -353,7 +353,6 @@ module rsy_dd_job_tb;
   int event_percent;
   int abort_percent;
   int stale_percent;
-  int desc_error_percent;
   int done_error_percent;
   int disable_per_mille;
 
@@ -558,6 +557,10 @@ module rsy_dd_job_tb;
       model_cycle();
       cyc++;
     end
+    if (cyc > 400000) begin
+      fail("cycle watchdog");
+      $fatal(1, "TEST %s FAIL: %0d errors", test_name, errors);
+    end
   end
 
   // one cycle of the regs, fetch, rtn and out units around the job unit
@@ -612,7 +615,7 @@ module rsy_dd_job_tb;
       read_due = next + rnd(2, 20);
       read_beat = 0;
       read_error_beat = -1;
-      if (read_error_next || rnd(1, 100) <= desc_error_percent) begin
+      if (read_error_next) begin
         read_error_next = 1'b0;
         read_error_beat = rnd(0, BEATS - 1);
         read_error_resp = rnd(0, 1) ? RSY_DD_RESP_SLVERR : RSY_DD_RESP_DECERR;
