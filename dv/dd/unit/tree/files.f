@@ -1,0 +1,2 @@
+dv/dd/checkers/rsy_dd_tree_chk.sv
+dv/dd/unit/tree/rsy_dd_tree_tb.sv

@@ -1,0 +1,6 @@
++define+RSY_SMALL
++incdir+rtl/include
+rtl/common/rsy_ram_rf.v
+-f rtl/macros.f
+-f rtl/dd/tree/files.f
+-f dv/dd/unit/tree/files.f
