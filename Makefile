@@ -8,6 +8,7 @@ include dv/unit/cand/cand.mk
 include dv/unit/pref/pref.mk
 include dv/regress/regress.mk
 include dv/gate/gate.mk
+include dv/dd/dd.mk
 
 UNIT_SUITES := sched datapath cand pref
 
