@@ -18,29 +18,30 @@ module rsy_dd_regs_counter (
   reg [INC_W-1:0] inc_q;
   reg [31:0] low_q;
   reg [31:0] high_q;
+  reg [31:0] high_step_q;
   reg [31:0] held_q;
 
   wire [32:0] low_sum;
-  wire [31:0] high_step;
 
-  // The high half is stepped by carry select: its increment runs beside the low
-  // add, so the stage is one 32-bit add deep. A step value held a cycle ahead, as
-  // the harmonic engine's counter keeps, would go stale for a cycle after a
-  // testbench preset of high_q.
-  assign low_sum   = {1'b0, low_q} + {{(33 - INC_W) {1'b0}}, inc_q};
-  assign high_step = high_q + 32'd1;
+  // The high half steps on the low half's carry to the value high_step_q holds
+  // ready, so no carry runs through both halves in one cycle. high_step_q trails a
+  // change of high_q by one edge, which a carry at most every 2^32 / 63 cycles never
+  // meets, but a preset of high_q needs that edge before the next carry.
+  assign low_sum = {1'b0, low_q} + {{(33 - INC_W) {1'b0}}, inc_q};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      inc_q  <= {INC_W{1'b0}};
-      low_q  <= 32'd0;
-      high_q <= 32'd0;
-      held_q <= 32'd0;
+      inc_q       <= {INC_W{1'b0}};
+      low_q       <= 32'd0;
+      high_q      <= 32'd0;
+      high_step_q <= 32'd1;
+      held_q      <= 32'd0;
     end else begin
-      inc_q <= inc;
-      low_q <= low_sum[31:0];
+      inc_q       <= inc;
+      low_q       <= low_sum[31:0];
+      high_step_q <= high_q + 32'd1;
       if (low_sum[32]) begin
-        high_q <= high_step;
+        high_q <= high_step_q;
       end
       if (capture) begin
         held_q <= high_q;

@@ -169,7 +169,8 @@ module rsy_dd_rtn (
   assign error = beat_resp_q[1];
   assign write = beat_row_q && !error && clean && !job_stop;
 
-  // tag table
+  // Tag table. Each entry steps its own beat counter and flags when the captured
+  // beat selects it, so the update path holds no lookup mux.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_clean_q  <= {TAGS{1'b0}};
@@ -180,21 +181,22 @@ module rsy_dd_rtn (
         tag_word_q[entry] <= {BW{1'b0}};
       end
     end else begin
-      if (beat_row_q) begin
-        tag_word_q[beat_tag_q] <= word + 1'b1;
-        if (!write) begin
-          tag_clean_q[beat_tag_q] <= 1'b0;
+      for (entry = 0; entry < TAGS; entry = entry + 1) begin
+        if (fetch_tag_valid && (fetch_tag_id == entry[TW-1:0])) begin
+          tag_ring_q[entry]   <= fetch_tag_ring;
+          tag_slot_q[entry]   <= fetch_tag_slot;
+          tag_word_q[entry]   <= fetch_tag_word;
+          tag_clean_q[entry]  <= 1'b1;
+          tag_failed_q[entry] <= 1'b0;
+        end else if (beat_row_q && (beat_tag_q == entry[TW-1:0])) begin
+          tag_word_q[entry] <= tag_word_q[entry] + 1'b1;
+          if (error || job_stop) begin
+            tag_clean_q[entry] <= 1'b0;
+          end
+          if (error) begin
+            tag_failed_q[entry] <= 1'b1;
+          end
         end
-        if (error) begin
-          tag_failed_q[beat_tag_q] <= 1'b1;
-        end
-      end
-      if (fetch_tag_valid) begin
-        tag_ring_q[fetch_tag_id]   <= fetch_tag_ring;
-        tag_slot_q[fetch_tag_id]   <= fetch_tag_slot;
-        tag_word_q[fetch_tag_id]   <= fetch_tag_word;
-        tag_clean_q[fetch_tag_id]  <= 1'b1;
-        tag_failed_q[fetch_tag_id] <= 1'b0;
       end
     end
   end
