@@ -19,3 +19,13 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/rsy_top.v" -match "*'peak_nodata'*"
 // The last register-file column is padded to the 64-bit macro width, and the
 // read bits of the padding are dropped.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/rsy_ram_rf.v" -match "*'rdata_pad'*"
+
+// The dedispersion engine's register bank ignores PSTRB, PPROT and the byte
+// bits of PADDR, as its specification says.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/dd/regs/rsy_dd_regs.v" -match "*'apb_paddr'[1:0]*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/dd/regs/rsy_dd_regs.v" -match "*'apb_pstrb'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/dd/regs/rsy_dd_regs.v" -match "*'apb_pprot'*"
+
+// The read return unit keeps no per-job state: each tag's flags are set when
+// its AR is accepted, so the job start is not needed there.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/dd/rtn/rsy_dd_rtn.v" -match "*'job_start'*"

@@ -3,8 +3,6 @@ import os
 import re
 import sys
 
-PACKAGE = "rsy_regs_h_pkg"
-
 
 def sv_value(text, path, number):
     value = text.replace("\\\n", " ")
@@ -16,13 +14,13 @@ def sv_value(text, path, number):
     return value
 
 
-def convert(path):
+def convert(path, package):
     with open(path) as handle:
         text = handle.read()
     text = re.sub(r"/\*.*?\*/", lambda match: "\n" * match.group(0).count("\n"), text, flags=re.S)
     lines = text.replace("\\\n", " \x00").split("\n")
     out = [f"// generated from {path} by dv/scripts/regs_to_sv.py, do not edit",
-           f"package {PACKAGE};"]
+           f"package {package};"]
     guard = None
     stack = []
     number = 0
@@ -71,7 +69,9 @@ def main():
     if len(sys.argv) != 3:
         sys.exit("usage: regs_to_sv.py HEADER OUTPUT")
     header, output = sys.argv[1:]
-    text = convert(header)
+    # the package is named after the output file
+    package = os.path.splitext(os.path.basename(output))[0]
+    text = convert(header, package)
     os.makedirs(os.path.dirname(output) or ".", exist_ok=True)
     with open(output, "w") as handle:
         handle.write(text)
