@@ -31,8 +31,19 @@ module rsy_dd_top_flow_chk #(
   input logic job_invalid,
   input logic job_stop,
   input logic job_table,
+  input logic job_narrow,
+  input logic [3:0] job_c,
+  input logic [39:0] job_in_base,
+  input logic [31:0] job_in_pitch,
+  input logic [24:0] job_len,
+  input logic [39:0] job_out_base,
+  input logic [31:0] job_out_pitch,
+  input logic [24:0] job_tout,
+  input logic [39:0] job_table_base,
   input logic [39:0] job_desc_addr,
   input logic job_next_table,
+  input logic [39:0] job_next_table_base,
+  input logic [3:0] job_next_c,
   input logic job_ev_abort_done,
   input logic fetch_desc_ack,
   input logic fetch_tag_valid,
@@ -226,6 +237,29 @@ module rsy_dd_top_flow_chk #(
     for (int ring = 0; ring < R; ring++) fill_any |= fill_due_q[ring] != '0;
   end
 
+  // where the running job's rows, outputs and tables lie
+  wire [39:0] ar_bytes = 40'(axi_arlen + 1) << BEAT_SHIFT;
+  wire [39:0] aw_bytes = 40'(axi_awlen + 1) << BEAT_SHIFT;
+  wire [39:0] row_offset = axi_araddr - job_in_base;
+  wire [39:0] row_index = (job_in_pitch != 0) ? row_offset / job_in_pitch : '1;
+  wire [39:0] row_within = (job_in_pitch != 0) ? row_offset % job_in_pitch : '1;
+  wire [39:0] row_bytes = ((40'(job_len) << !job_narrow) + BEAT_BYTES - 1) >> BEAT_SHIFT
+      << BEAT_SHIFT;
+  wire row_inside = axi_araddr >= job_in_base && row_index < (40'd1 << job_c)
+      && row_within + ar_bytes <= row_bytes;
+  wire [39:0] out_offset = axi_awaddr - job_out_base;
+  wire [39:0] out_index = (job_out_pitch != 0) ? out_offset / job_out_pitch : '1;
+  wire [39:0] out_within = (job_out_pitch != 0) ? out_offset % job_out_pitch : '1;
+  wire out_inside = axi_awaddr >= job_out_base && out_index < (40'd1 << job_c)
+      && out_within + aw_bytes <= 40'(job_tout) << 1;
+  wire [39:0] table_end = job_table_base + ((40'd2 << job_c) + BEAT_BYTES - 1 >> BEAT_SHIFT
+      << BEAT_SHIFT);
+  wire [39:0] next_table_end = job_next_table_base + ((40'd2 << job_next_c) + BEAT_BYTES - 1
+      >> BEAT_SHIFT << BEAT_SHIFT);
+  wire table_inside = axi_araddr >= job_table_base && axi_araddr + ar_bytes <= table_end;
+  wire next_table_inside = axi_araddr >= job_next_table_base
+      && axi_araddr + ar_bytes <= next_table_end;
+
   wire [2:0] oldest_slot = slot_order_q[fetch_tag_ring][ring_head_q[fetch_tag_ring]];
   wire oldest_leaving = tree_slot_free[fetch_tag_ring] && ring_count_q[fetch_tag_ring] != '0
       && oldest_slot == fetch_tag_slot;
@@ -311,10 +345,20 @@ module rsy_dd_top_flow_chk #(
   assert property (@(posedge clk) !checked || !(ar_first && axi_arid == TABLE_ID) || job_next_table
       || job_start || running_q && job_table && !job_invalid && !job_stop && !record_q);
 
+  a_row_address :
+  assert property (@(posedge clk) !checked || !(ar_first && ar_row) || row_inside);
+
+  a_table_address :
+  assert property (@(posedge clk) !checked || !(ar_first && axi_arid == TABLE_ID)
+      || job_next_table && next_table_inside || running_q && job_table && table_inside);
+
   // output bursts only inside the running job, the completion record last
   a_out_in_job :
   assert property (@(posedge clk) !checked || !aw_first || out_record_offer
       || running_q && !record_q && !job_invalid && !job_stop);
+
+  a_out_address :
+  assert property (@(posedge clk) !checked || !aw_first || out_record_offer || out_inside);
 
   a_record_offer :
   assert property (@(posedge clk) !checked || !out_record_offer || aw_first && running_q
@@ -369,8 +413,19 @@ bind rsy_dd_top rsy_dd_top_flow_chk #(
   .job_invalid      (job_invalid),
   .job_stop         (job_stop),
   .job_table        (job_table),
+  .job_narrow       (job_narrow),
+  .job_c            (job_c),
+  .job_in_base      (job_in_base),
+  .job_in_pitch     (job_in_pitch),
+  .job_len          (job_len),
+  .job_out_base     (job_out_base),
+  .job_out_pitch    (job_out_pitch),
+  .job_tout         (job_tout),
+  .job_table_base   (job_table_base),
   .job_desc_addr    (job_desc_addr),
   .job_next_table   (job_next_table),
+  .job_next_table_base(job_next_table_base),
+  .job_next_c       (job_next_c),
   .job_ev_abort_done(job_ev_abort_done),
   .fetch_desc_ack   (fetch_desc_ack),
   .fetch_tag_valid  (fetch_tag_valid),

@@ -47,6 +47,17 @@ module rsy_dd_chk_selftest #(
   logic regs_enable;
   logic job_start, job_active, job_invalid, job_stop, job_table, job_next_table;
   logic [39:0] job_desc_addr;
+  logic job_narrow;
+  logic [3:0] job_c;
+  logic [39:0] job_in_base;
+  logic [31:0] job_in_pitch;
+  logic [24:0] job_len;
+  logic [39:0] job_out_base;
+  logic [31:0] job_out_pitch;
+  logic [24:0] job_tout;
+  logic [39:0] job_table_base;
+  logic [39:0] job_next_table_base;
+  logic [3:0] job_next_c;
   logic job_ev_abort_done;
   logic fetch_desc_ack;
   logic fetch_tag_valid;
@@ -249,7 +260,7 @@ module rsy_dd_chk_selftest #(
     job_table = (fault != 45);
     job_desc_addr = 40'h1000;
     step();
-    ar(7'd65, 40'h2000, 8'd7, 0);
+    ar(7'd65, (fault == 56) ? 40'h2200 : 40'h2000, 8'd7, 0);
     if (fault == 44) job_stop = 1;
     ar(7'd5, 40'h10080, (fault == 10) ? 8'd6 : 8'd5, 2, 3, 0);
     job_stop = 0;
@@ -257,6 +268,7 @@ module rsy_dd_chk_selftest #(
     else if (fault == 11) ar(7'd66, 40'h10200, 8'd7, 0);
     else if (fault == 36) ar(7'd6, 40'h10200, 8'd7, 0, 3, 0);
     else if (fault == 38) ar(7'd6, 40'h10200, 8'd7, 0, 3, 2);
+    else if (fault == 54) ar(7'd6, 40'hfe00, 8'd7, 0, 3, 1);
     else ar(7'd6, 40'h10200, 8'd7, 0, 3, 1);
     if (fault == 21) r_beats(7'd7, 1);
     if (fault == 32) rtn_tag_free = 1;
@@ -307,6 +319,7 @@ module rsy_dd_chk_selftest #(
     end
     aw(40'h30000, 8'd3, 1);
     if (fault == 14) aw(40'h301c0, 8'd3, 0);
+    else if (fault == 55) aw(40'h30140, 8'd3, 0);
     else aw(40'h30100, 8'd3, 0);
     if (fault == 20) aw(40'h30200, 8'd0, 0);
     w_beats(4, 2);
@@ -375,6 +388,17 @@ module rsy_dd_chk_selftest #(
     job_table = 0;
     job_next_table = 0;
     job_desc_addr = '0;
+    job_narrow = 0;
+    job_c = 4'd8;
+    job_in_base = 40'h10000;
+    job_in_pitch = 32'h200;
+    job_len = 25'd256;
+    job_out_base = 40'h30000;
+    job_out_pitch = 32'h100;
+    job_tout = 25'd128;
+    job_table_base = 40'h2000;
+    job_next_table_base = '0;
+    job_next_c = '0;
     rows_idle_force_low = 0;
     apb_pwrite = 0;
     apb_paddr = '0;

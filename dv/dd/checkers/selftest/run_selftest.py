@@ -6,6 +6,9 @@ import re
 import subprocess
 import sys
 
+FILES = ["dv/dd/checkers/rsy_dd_top_axi_chk.sv", "dv/dd/checkers/rsy_dd_top_flow_chk.sv",
+         "dv/dd/checkers/selftest/rsy_dd_chk_selftest.sv"]
+
 # each planted fault and the assertion that must report it
 EXPECTED = {
     1: "a_quiet_in_reset",
@@ -59,6 +62,9 @@ EXPECTED = {
     51: "a_abort_done",
     52: "a_aw_known",
     53: "a_w_known",
+    54: "a_row_address",
+    55: "a_out_address",
+    56: "a_table_address",
 }
 # faults that also trip a second assertion on the way
 ALSO = {18: ["a_tag_unused"], 21: ["a_beat_outstanding"]}
@@ -67,8 +73,7 @@ ALSO = {18: ["a_tag_unused"], 21: ["a_beat_outstanding"]}
 def run(fault, args):
     out_dir = os.path.join(args.out, f"fault_{fault}")
     os.makedirs(out_dir, exist_ok=True)
-    command = args.run.format(files="-f dv/dd/checkers/files.f dv/dd/checkers/selftest/"
-                              "rsy_dd_chk_selftest.sv", top="rsy_dd_chk_selftest", seed=1,
+    command = args.run.format(files=" ".join(FILES), top="rsy_dd_chk_selftest", seed=1,
                               cache=os.path.join(args.out, "cache"), options="",
                               plusargs=f"+FAULT={fault}")
     result = subprocess.run(command, shell=True, capture_output=True, text=True)
