@@ -1,0 +1,890 @@
+// error, abort and reset tests, included in the body of rsy_dd_tb
+
+localparam bit [1:0] SLVERR = RSY_DD_RESP_SLVERR;
+localparam bit [1:0] DECERR = RSY_DD_RESP_DECERR;
+localparam longint unsigned SPARE_SPAN = 64'h1_0000_0000;
+
+// port and internal events, by cycle
+longint unsigned abort_writes[$];
+longint unsigned status_clears[$];
+longint unsigned job_starts[$];
+longint unsigned done_events[$];
+longint unsigned error_events[$];
+longint unsigned desc_offers[$];
+bit ar_offer_waiting = 0;
+
+always @(posedge clk) begin
+  if (in_reset) begin
+    ar_offer_waiting = 0;
+  end else begin
+    if (host_if.psel === 1'b1 && host_if.penable === 1'b1 && host_if.pready === 1'b1
+        && host_if.pwrite === 1'b1) begin
+      if (host_if.paddr[15:2] == RSY_DD_REG_CTRL[15:2] && host_if.pwdata[RSY_DD_CTRL_ABORT])
+        abort_writes.push_back(cycles);
+      if (host_if.paddr[15:2] == RSY_DD_REG_IRQ_STATUS[15:2]) status_clears.push_back(cycles);
+    end
+    if (axi_arvalid === 1'b1 && !ar_offer_waiting && axi_arid == RSY_DD_DESC_ID)
+      desc_offers.push_back(cycles);
+    ar_offer_waiting = axi_arvalid === 1'b1 && axi_arready !== 1'b1;
+    if (u_dut.job_start === 1'b1) job_starts.push_back(cycles);
+    if (u_dut.job_ev_done === 1'b1) done_events.push_back(cycles);
+    if (u_dut.job_ev_error === 1'b1) error_events.push_back(cycles);
+  end
+end
+
+// address ranges that no read or write may touch
+longint unsigned untouchable_low[$];
+longint unsigned untouchable_high[$];
+
+function automatic void check_untouched(string what, longint unsigned address,
+                                        int unsigned beats);
+  longint unsigned last = address + beats * RSY_DD_BEAT_BYTES;
+  foreach (untouchable_low[i])
+  if (address < untouchable_high[i] && untouchable_low[i] < last)
+    fail($sformatf("%0s 0x%0h of %0d beats touches the untouchable 0x%0h..0x%0h", what, address,
+                   beats, untouchable_low[i], untouchable_high[i] - 1));
+endfunction
+
+always @(posedge clk) begin
+  if (!in_reset) begin
+    if (axi_arvalid === 1'b1 && axi_arready === 1'b1 && axi_arid != RSY_DD_DESC_ID)
+      check_untouched("read", axi_araddr, axi_arlen + 1);
+    if (axi_awvalid === 1'b1 && axi_awready === 1'b1)
+      check_untouched("write", axi_awaddr, axi_awlen + 1);
+  end
+end
+
+// a completion record is offered only once every row read has returned
+bit drain_watch = 0;
+
+always @(posedge clk) begin
+  if (!in_reset && drain_watch && u_dut.out_record_offer === 1'b1
+      && u_hbm.spectrum_outstanding != 0)
+    fail($sformatf("completion record offered with %0d row bursts outstanding",
+                   u_hbm.spectrum_outstanding));
+end
+
+// the first cycle of an interrupt, and what the memory held open then. A descriptor discarded
+// by an abort is read again later with its table, so its reads so far are forgotten there.
+bit irq_watch = 0;
+bit irq_seen = 0;
+longint unsigned irq_cycle;
+int unsigned irq_reads_open;
+int unsigned irq_writes_open;
+rsy_dd_tb_pkg::rsy_dd_job discarded[$];
+
+always @(posedge clk) begin
+  if (in_reset || !irq_watch) begin
+    irq_seen = 0;
+  end else if (!irq_seen && irq === 1'b1) begin
+    irq_seen = 1;
+    irq_cycle = cycles;
+    irq_reads_open = u_hbm.reads.size();
+    irq_writes_open = u_hbm.write_outstanding;
+    foreach (discarded[i]) discarded[i].table_reads.delete();
+  end
+end
+
+// a fresh host over a reset, with every random source back at its seed, so that a round
+// repeats the one before it cycle for cycle up to the point where it departs
+task automatic restart_block(int unsigned cycles_low, int unsigned round = 0);
+  @(negedge clk);
+  rst_n = 0;
+  u_hbm.clear_injections();
+  u_hbm.random = new(seed, 7);
+  rnd = new(seed, 11);
+  monitor = new();
+  monitor.verbose = host.verbose;
+  host = new(host_if, monitor, seed);
+  host.verbose = monitor.verbose;
+  host.next_address += longint'(round) * SPARE_SPAN;
+  abort_writes.delete();
+  status_clears.delete();
+  job_starts.delete();
+  done_events.delete();
+  error_events.delete();
+  desc_offers.delete();
+  irq_watch = 0;
+  repeat (cycles_low) @(posedge clk);
+  @(negedge clk);
+  rst_n = 1;
+  repeat (3) @(posedge clk);
+endtask
+
+task automatic wait_cycles_until(longint unsigned target);
+  while (cycles < target) @(posedge clk);
+endtask
+
+// poll a STATUS bit until it reads the value
+task automatic wait_status(int unsigned bit_index, bit value, string what,
+                           int unsigned limit = 20000);
+  bit [31:0] status;
+  longint unsigned start = cycles;
+  forever begin
+    host.read_ok(RSY_DD_REG_STATUS, status);
+    if (status[bit_index] == value) break;
+    if (cycles - start > limit) begin
+      fail($sformatf("%0s: STATUS 0x%02h, bit %0d not %0d after %0d cycles", what, status,
+                     bit_index, value, limit));
+      break;
+    end
+    host.idle(16);
+  end
+endtask
+
+task automatic expect_irq_bits(bit [3:0] bits, string what);
+  bit [31:0] value;
+  host.read_ok(RSY_DD_REG_IRQ_STATUS, value);
+  if ((value[3:0] & bits) != bits)
+    fail($sformatf("%0s: IRQ_STATUS 0x%0h lacks 0x%0h", what, value, bits));
+  host.write_ok(RSY_DD_REG_IRQ_STATUS, value);
+endtask
+
+// jobs the engine was told about and will never complete leave the host's books
+function automatic void forget_pending();
+  host.pending.delete();
+  monitor.order.delete();
+endfunction
+
+// the restart of a halted ring: ENABLE off, idle, ring registers rewritten, ENABLE on
+task automatic restart_ring(int unsigned size_log2);
+  bit [31:0] status;
+  host.enable(0);
+  wait_status(RSY_DD_STS_IDLE, 1, "restart");
+  forget_pending();
+  host.setup_ring(size_log2);
+  host.read_ok(RSY_DD_REG_STATUS, status);
+  if (status[RSY_DD_STS_HALT_DESC] || status[RSY_DD_STS_HALT_COMPLETION])
+    fail($sformatf("ring registers rewritten, STATUS 0x%02h still halted", status));
+  host.read_expect(RSY_DD_REG_DESC_HEAD, 0, "DESC_HEAD after the ring registers");
+  host.read_expect(RSY_DD_REG_DESC_TAIL, 0, "DESC_TAIL after the ring registers");
+  host.enable(1);
+endtask
+
+// a copy of a job, posted again under a new name
+function automatic rsy_dd_job repost_copy(rsy_dd_job job, string name);
+  rsy_dd_job copy = new(name, job.desc);
+  copy.model = job.model;
+  copy.allowed_status = 8'(1) << job.model.status;
+  return copy;
+endfunction
+
+function automatic longint unsigned input_bytes(rsy_dd_desc_t desc);
+  return (64'd1 << desc.c) * desc.in_pitch;
+endfunction
+
+function automatic longint unsigned output_bytes(rsy_dd_desc_t desc);
+  return (64'd1 << desc.c) * desc.out_pitch;
+endfunction
+
+// invalid descriptors
+
+// a descriptor that breaks one numbered rule, and a valid one on that rule's edge
+function automatic void rule_case(int unsigned rule, int unsigned variant, bit narrow,
+                                  output rsy_dd_desc_t broken, output rsy_dd_desc_t boundary,
+                                  output bit alone);
+  int unsigned tout = 2 * BEAT_SAMPLES;
+  int unsigned bytes = narrow ? 1 : 2;
+  rsy_dd_desc_t base = shape(C_MIN, 1, 2, tout, narrow, 1);
+  broken = base;
+  boundary = base;
+  alone = 1;
+  case (rule)
+    1: begin
+      if (variant == 2) begin
+        broken = shape(C_MIN, 0, 2, tout, narrow, 1);
+        broken.use_table = 1;
+        boundary = broken;
+      end
+    end
+    2:
+    if (variant == 0) broken.in_pitch += 32;
+    else broken.out_pitch += 16;
+    3: begin
+      if (variant == 0) begin
+        broken = shape(LOG2R - 1, 0, 1, tout, narrow, 1);
+        boundary = shape(C_MIN, 0, 1, tout, narrow, 1);
+      end else begin
+        broken.c = C_MAX + 1;
+        boundary = shape(C_MIN + 1, 1, 2, tout, narrow, 1);
+      end
+    end
+    4: begin
+      if (variant == 0) begin
+        broken.k = 0;
+        boundary = shape(C_MIN, 1, 1, tout, narrow, 1);
+      end else begin
+        broken = shape(C_MIN + 2, 1, LOG2R + 1, tout, narrow, 1);
+        boundary = shape(C_MIN + 2, 1, LOG2R, tout, narrow, 1);
+      end
+    end
+    5: begin
+      broken = shape(C_MIN, C_MIN - 1, 2, tout, narrow, 1);
+      boundary = shape(C_MIN, C_MIN - 2, 2, tout, narrow, 1);
+    end
+    6: begin
+      broken.shift = (variant == 0) ? 16 : 31;
+      boundary.shift = 15;
+    end
+    7: begin
+      broken.use_table = 1;
+      boundary = shape(C_MIN, 0, 2, tout, narrow, 1);
+      boundary.use_table = 1;
+    end
+    8: begin
+      broken.tout = (variant == 0) ? 0 : BEAT_SAMPLES / 2;
+      boundary = shape(C_MIN, 1, 2, BEAT_SAMPLES, narrow, 1);
+    end
+    9: begin
+      if (variant == 0) begin
+        // L of 0 also breaks rule 10
+        broken.len = 0;
+        alone = 0;
+      end else begin
+        broken.len = (1 << RSY_DD_LEN_LOG2_MAX) + 1;
+        broken.in_pitch = (longint'(broken.len) * bytes + 63) / 64 * 64;
+      end
+      boundary.len = 1 << RSY_DD_LEN_LOG2_MAX;
+      boundary.in_pitch = (longint'(boundary.len) * bytes + 63) / 64 * 64;
+    end
+    10: broken.len -= 1;
+    11: broken.in_pitch -= 64;
+    12: broken.out_pitch = (variant == 0) ? 2 * tout - 64 : 0;
+    default: ;
+  endcase
+endfunction
+
+function automatic int unsigned rule_variants(int unsigned rule);
+  case (rule)
+    1: return 3;
+    2, 3, 4, 6, 8, 9, 12: return 2;
+    default: return 1;
+  endcase
+endfunction
+
+// every rule broken alone, between two valid jobs, the later one on the rule's edge
+task automatic test_invalid_rules();
+  rsy_dd_job jobs[$];
+  rsy_dd_job broken_jobs[$];
+  longint unsigned spare;
+  int unsigned count = 0;
+  busy_memory();
+  start_engine(4);
+  spare = host.allocate(SPARE_SPAN);
+  untouchable_low.push_back(spare);
+  untouchable_high.push_back(spare + SPARE_SPAN);
+  jobs.push_back(random_job("first valid", shape(C_MIN, 1, 2, 2 * BEAT_SAMPLES, 0, 1)));
+  for (int unsigned rule = 1; rule <= RSY_DD_REF_RULES; rule++)
+  for (int unsigned variant = 0; variant < rule_variants(rule); variant++) begin
+    rsy_dd_desc_t broken;
+    rsy_dd_desc_t boundary;
+    bit alone;
+    bit narrow = count % 2;
+    bit [RSY_DD_REF_RULES:1] failing;
+    rsy_dd_job job;
+    int unsigned rows[][];
+    int unsigned entries[];
+
+    rule_case(rule, variant, narrow, broken, boundary, alone);
+    broken.in_base = spare + 64'h1000_0000 + ((rule == 1 && variant == 0) ? 32 : 0);
+    broken.out_base = spare + 64'h8000_0000 + ((rule == 1 && variant == 1) ? 16 : 0);
+    broken.table_base = spare + 64'hc000_0000 + ((rule == 1 && variant == 2) ? 8 : 0);
+    broken.tag = rnd.next();
+    failing = rsy_dd_failing_rules(broken);
+    job = new($sformatf("rule %0d variant %0d", rule, variant), broken);
+    require(job.model.rule == rule, $sformatf("%0s fails rule %0d first", job.name,
+                                              job.model.rule));
+    if (alone)
+      require(failing == (1 << (rule - 1)), $sformatf("%0s fails rules 0x%0h", job.name,
+                                                      failing));
+    jobs.push_back(job);
+    broken_jobs.push_back(job);
+
+    // the edge job reads only its fetch windows, so its rows hold just those samples
+    boundary.tag = rnd.next();
+    random_rows(1 << boundary.c, (boundary.len > 4096) ? pass_length(boundary.s, boundary.k, boundary.tout)
+                : boundary.len, 0, narrow ? 255 : 65535, rows);
+    entries = new[1 << boundary.c];
+    foreach (entries[r]) entries[r] = 0;
+    job = place($sformatf("edge of rule %0d variant %0d", rule, variant), boundary, rows, entries);
+    require(job.model.rule == 0, $sformatf("%0s breaks rule %0d", job.name, job.model.rule));
+    jobs.push_back(job);
+    count++;
+  end
+  post_all(jobs);
+  finish_jobs();
+  foreach (broken_jobs[j])
+  require(broken_jobs[j].checked && broken_jobs[j].status == RSY_DD_ST_INVALID,
+          $sformatf("%0s did not complete as INVALID", broken_jobs[j].name));
+  expect_irq_bits((1 << RSY_DD_IRQ_DONE) | (1 << RSY_DD_IRQ_JOB_ERROR), "invalid descriptors");
+  $display("%0s: %0d broken descriptors completed INVALID", test_name, count);
+endtask
+
+// RANGE
+
+// a table job over two super-groups whose entries leave room samples to spare, with one row of
+// super-group 1 at the term i given an entry that passes the row end by one sample, or that
+// just fits
+function automatic rsy_dd_job range_job(string name, int unsigned k, int unsigned term,
+                                        bit past, bit narrow);
+  int unsigned room = 24;
+  rsy_dd_desc_t desc = shape(LOG2R + 1, 0, k, 2 * BEAT_SAMPLES, narrow, k);
+  int unsigned rows[][];
+  int unsigned entries[];
+  int unsigned row;
+  rsy_dd_job job;
+  desc.len += room;
+  desc.in_pitch = (longint'(desc.len) * (narrow ? 1 : 2) + 63) / 64 * 64;
+  desc.use_table = 1;
+  entries = new[1 << desc.c];
+  foreach (entries[r]) entries[r] = rnd.range(0, room);
+  row = ROWS + ((1 << k) * rnd.range(0, (ROWS >> k) - 1)) + term;
+  entries[row] = past ? room + 1 : room;
+  random_rows(1 << desc.c, desc.len, 0, narrow ? 255 : 65535, rows);
+  job = place(name, desc, rows, entries);
+  return job;
+endfunction
+
+// output rows of super-groups that did not run still hold what was there before
+function automatic void check_unwritten(rsy_dd_job job, bit [31:0] pattern);
+  for (int unsigned row = job.model.groups_run() * ROWS; row < job.model.channels(); row++) begin
+    longint unsigned address = job.model.output_row_address(row);
+    for (longint unsigned offset = 0; offset < 2 * job.desc.tout; offset += 4)
+    if (host.memory.read32(address + offset) != pattern) begin
+      fail($sformatf("%0s: output row %0d of a super-group that stopped was written", job.name,
+                     row));
+      break;
+    end
+  end
+endfunction
+
+task automatic test_range_edges();
+  rsy_dd_job jobs[$];
+  rsy_dd_job stopped[$];
+  rsy_dd_desc_t plain = shape(C_MIN, 0, 1, BEAT_SAMPLES, 0, 0);
+  int unsigned ks[$];
+  bit [31:0] pattern = 32'h5a5a_a5a5;
+  busy_memory();
+  start_engine(4);
+  ks.push_back(LOG2R);
+  ks.push_back(2);
+  foreach (ks[n]) begin
+    int unsigned k = ks[n];
+    int unsigned last = (1 << k) - 1;
+    jobs.push_back(random_job($sformatf("k %0d before", k), plain));
+    jobs.push_back(range_job($sformatf("k %0d one past at i = 0", k), k, 0, 1, n % 2));
+    jobs.push_back(random_job($sformatf("k %0d after i = 0", k), plain));
+    jobs.push_back(range_job($sformatf("k %0d one past at i = %0d", k, last), k, last, 1,
+                             !(n % 2)));
+    jobs.push_back(random_job($sformatf("k %0d after i = %0d", k, last), plain));
+    jobs.push_back(range_job($sformatf("k %0d fits at i = 0", k), k, 0, 0, n % 2));
+    jobs.push_back(range_job($sformatf("k %0d fits at i = %0d", k, last), k, last, 0, n % 2));
+  end
+  foreach (jobs[j]) begin
+    if (jobs[j].desc.use_table) host.fill(jobs[j].desc.out_base, output_bytes(jobs[j].desc),
+                                          pattern);
+    if (jobs[j].model.status == RSY_DD_ST_RANGE) begin
+      require(jobs[j].model.range_group == 1, $sformatf("%0s: model finds RANGE in super-group %0d",
+                                                        jobs[j].name, jobs[j].model.range_group));
+      stopped.push_back(jobs[j]);
+    end else if (jobs[j].desc.use_table) begin
+      require(jobs[j].model.status == RSY_DD_ST_OK, $sformatf("%0s: model gives status %0d",
+                                                              jobs[j].name, jobs[j].model.status));
+    end
+  end
+  require(stopped.size() == 2 * ks.size(), "a past-the-row case is not RANGE in the model");
+  post_all(jobs);
+  finish_jobs();
+  foreach (stopped[j]) begin
+    require(stopped[j].status == RSY_DD_ST_RANGE, $sformatf("%0s completed with status %0d",
+                                                            stopped[j].name, stopped[j].status));
+    check_unwritten(stopped[j], pattern);
+  end
+endtask
+
+// read and write errors
+
+// a table job over many channels, so that its table takes two bursts
+function automatic rsy_dd_job table_job(string name, int unsigned c, int unsigned tout);
+  int unsigned room = 16;
+  rsy_dd_desc_t desc = shape(c, 0, LOG2R, tout, 0, LOG2R);
+  int unsigned rows[][];
+  int unsigned entries[];
+  desc.len += room;
+  desc.in_pitch = (longint'(desc.len) * 2 + 63) / 64 * 64;
+  desc.use_table = 1;
+  entries = new[1 << c];
+  foreach (entries[r]) entries[r] = rnd.range(0, room);
+  random_rows(1 << c, desc.len, 0, 65535, rows);
+  return place(name, desc, rows, entries);
+endfunction
+
+task automatic test_read_errors();
+  rsy_dd_job jobs[$];
+  rsy_dd_job failed[$];
+  int unsigned c = (C_MAX < 9) ? C_MAX : 9;
+  string names[4] = '{"row SLVERR", "row DECERR on one beat", "later table burst SLVERR",
+                      "first table burst DECERR"};
+  slow_memory();
+  start_engine(4);
+  drain_watch = 1;
+  jobs.push_back(random_job("lead", shape(LOG2R + 1, 0, LOG2R, 4 * BEAT_SAMPLES, 0, 2)));
+  for (int unsigned n = 0; n < 4; n++) begin
+    rsy_dd_job job = table_job(names[n], c, BEAT_SAMPLES);
+    longint unsigned rows_end = job.desc.in_base + input_bytes(job.desc);
+    longint unsigned table_end = job.desc.table_base + job.table_bytes();
+    require((2 << c) > RSY_DD_BLOCK_BYTES, "the table fits one burst");
+    job.allowed_status = 1 << RSY_DD_ST_READ_ERROR;
+    case (n)
+      0: u_hbm.inject_read_error(rnd.range(40, 120), SLVERR, -1, 0, RSY_DD_RD_TAGS - 1,
+                                 job.desc.in_base, rows_end);
+      1: u_hbm.inject_read_error(rnd.range(40, 120), DECERR, 0, 0, RSY_DD_RD_TAGS - 1,
+                                 job.desc.in_base, rows_end);
+      2: u_hbm.inject_read_error(2, SLVERR, -1, RSY_DD_TABLE_ID, RSY_DD_TABLE_ID,
+                                 job.desc.table_base, table_end);
+      default: u_hbm.inject_read_error(1, DECERR, -1, RSY_DD_TABLE_ID, RSY_DD_TABLE_ID,
+                                       job.desc.table_base, table_end);
+    endcase
+    jobs.push_back(job);
+    failed.push_back(job);
+    // the next job's rows differ from the failed job's, so a late beat in its rings shows
+    jobs.push_back(table_job($sformatf("after %0s", names[n]), LOG2R + 2, 2 * BEAT_SAMPLES));
+  end
+  post_all(jobs);
+  finish_jobs();
+  drain_watch = 0;
+  require(u_hbm.injected_errors == 4, $sformatf("%0d of 4 read errors were injected",
+                                                u_hbm.injected_errors));
+  foreach (failed[j])
+  require(failed[j].status == RSY_DD_ST_READ_ERROR, $sformatf("%0s completed with status %0d",
+                                                              failed[j].name, failed[j].status));
+  expect_irq_bits((1 << RSY_DD_IRQ_DONE) | (1 << RSY_DD_IRQ_JOB_ERROR), "read errors");
+endtask
+
+task automatic test_write_errors();
+  rsy_dd_job jobs[$];
+  rsy_dd_job failed[$];
+  busy_memory();
+  start_engine(4);
+  drain_watch = 1;
+  for (int unsigned n = 0; n < 2; n++) begin
+    rsy_dd_job job = random_job($sformatf("output %0s", n ? "DECERR" : "SLVERR"),
+                                shape(LOG2R + 2, 0, LOG2R, 8 * BEAT_SAMPLES, n, 2));
+    job.allowed_status = 1 << RSY_DD_ST_WRITE_ERROR;
+    u_hbm.inject_write_error(rnd.range(3, 20), n ? DECERR : SLVERR, job.desc.out_base,
+                             job.desc.out_base + output_bytes(job.desc));
+    jobs.push_back(random_job($sformatf("before %0d", n), shape(LOG2R + 1, 1, 2, BEAT_SAMPLES,
+                                                                1, 1)));
+    jobs.push_back(job);
+    failed.push_back(job);
+    jobs.push_back(random_job($sformatf("after %0d", n), shape(LOG2R + 2, 0, LOG2R,
+                                                               8 * BEAT_SAMPLES, !n, 2)));
+  end
+  post_all(jobs);
+  finish_jobs();
+  drain_watch = 0;
+  require(u_hbm.injected_errors == 2, $sformatf("%0d of 2 write errors were injected",
+                                                u_hbm.injected_errors));
+  foreach (failed[j])
+  require(failed[j].status == RSY_DD_ST_WRITE_ERROR, $sformatf("%0s completed with status %0d",
+                                                               failed[j].name, failed[j].status));
+  expect_irq_bits((1 << RSY_DD_IRQ_DONE) | (1 << RSY_DD_IRQ_JOB_ERROR), "write errors");
+endtask
+
+// halts of the ring
+
+// an error on the descriptor read of the job after a running one
+task automatic descriptor_halt(bit [1:0] resp);
+  rsy_dd_job running = random_job("running at the halt", shape(LOG2R + 2, 0, LOG2R,
+                                                                4 * BEAT_SAMPLES, 0, 2));
+  rsy_dd_job refused = random_job("descriptor read fails", shape(LOG2R + 1, 1, 2,
+                                                                 2 * BEAT_SAMPLES, 1, 1));
+  rsy_dd_job again;
+  bit [31:0] status;
+  bit [15:0] first_index = host.tail;
+  longint unsigned slot = host.desc_base + 64 * ((first_index + 1) % (1 << host.desc_size_log2));
+  u_hbm.inject_read_error(1, resp, -1, RSY_DD_DESC_ID, RSY_DD_DESC_ID, slot, slot + 64);
+  host.post_descriptor(running, 0);
+  host.post_descriptor(refused, 0);
+  host.ring_doorbell();
+  host.wait_completion(running);
+  require(running.status == RSY_DD_ST_OK, "the running job did not complete");
+  wait_status(RSY_DD_STS_HALT_DESC, 1, "descriptor read error");
+  host.idle(200);
+  host.read_expect(RSY_DD_REG_DESC_HEAD, 32'(first_index + 1), "DESC_HEAD after the halt");
+  host.read_ok(RSY_DD_REG_STATUS, status);
+  require(!status[RSY_DD_STS_HALT_COMPLETION], "HALT_COMPLETION set by a descriptor error");
+  require(refused.row_bursts == 0 && !refused.record_offered,
+          "the refused descriptor ran");
+  expect_irq_bits(1 << RSY_DD_IRQ_HALT, "descriptor read error");
+  restart_ring(3);
+  again = repost_copy(refused, "descriptor read again");
+  host.post_descriptor(again);
+  host.wait_completion(again);
+endtask
+
+// an error B on a running job's completion record, with the next job held behind it
+task automatic completion_halt(bit [1:0] resp);
+  rsy_dd_job failing = random_job("record B fails", shape(LOG2R + 1, 0, LOG2R,
+                                                           2 * BEAT_SAMPLES, 0, 1));
+  rsy_dd_job held = random_job("held behind the halt", shape(LOG2R + 1, 1, 2, 2 * BEAT_SAMPLES,
+                                                             1, 1));
+  rsy_dd_job again;
+  bit [31:0] value;
+  bit [15:0] head_before = host.head;
+  longint unsigned start;
+  host.post_descriptor(failing, 0);
+  host.post_descriptor(held, 0);
+  u_hbm.inject_write_error(1, resp, failing.slot, failing.slot + 64);
+  host.ring_doorbell();
+
+  // the record never lands, so the host does not read it back
+  start = cycles;
+  forever begin
+    host.read_ok(RSY_DD_REG_DESC_HEAD, value);
+    if (value[15:0] != head_before) break;
+    if (cycles - start > 40000) begin
+      fail("DESC_HEAD did not advance after the completion B error");
+      break;
+    end
+    host.idle(32);
+  end
+  require(value[15:0] == head_before + 1, $sformatf("DESC_HEAD %0d after one completion",
+                                                    value[15:0]));
+  require(failing.record_done && failing.record_resp == resp,
+          "the completion B did not carry the injected response");
+  host.check_memory(failing);
+  void'(host.pending.pop_front());
+  host.head++;
+  host.jobs++;
+  host.out_samples += failing.out_beats * DD_S;
+  host.sat_samples += failing.model.saturated();
+  wait_status(RSY_DD_STS_HALT_COMPLETION, 1, "completion B error");
+  host.idle(400);
+  host.read_ok(RSY_DD_REG_STATUS, value);
+  require(!value[RSY_DD_STS_HALT_DESC], "HALT_DESC set by a completion error");
+  require(held.row_bursts == 0 && !held.record_offered, "a job started on a halted ring");
+  expect_irq_bits(1 << RSY_DD_IRQ_HALT, "completion B error");
+  host.read_expect(RSY_DD_REG_JOBS, 32'(host.jobs), "JOBS after the failed completion");
+  restart_ring(3);
+  again = repost_copy(held, "held job again");
+  host.post_descriptor(again);
+  host.wait_completion(again);
+endtask
+
+task automatic test_ring_halts();
+  busy_memory();
+  start_engine(3);
+  descriptor_halt(SLVERR);
+  descriptor_halt(DECERR);
+  completion_halt(SLVERR);
+  completion_halt(DECERR);
+  finish_jobs();
+  require(u_hbm.injected_errors == 4, $sformatf("%0d of 4 errors were injected",
+                                                u_hbm.injected_errors));
+endtask
+
+// abort
+
+typedef struct {
+  longint unsigned start;
+  longint unsigned record;
+  longint unsigned end_cycle;
+} abort_timeline_t;
+
+// a long table job whose table crosses a 512-byte block, so a table burst is read mid-job,
+// and a short table job posted once the first has output writes open
+task automatic abort_jobs(output rsy_dd_job first, output rsy_dd_job second);
+  int unsigned c = LOG2R + 3;
+  rsy_dd_desc_t desc = shape(c, 0, LOG2R, 4 * BEAT_SAMPLES, 0, LOG2R);
+  int unsigned rows[][];
+  int unsigned entries[];
+  int unsigned room = 12;
+  desc.len += room;
+  desc.in_pitch = (longint'(desc.len) * 2 + 63) / 64 * 64;
+  desc.use_table = 1;
+  desc.table_base = host.allocate(4096, 4096, RSY_DD_BLOCK_BYTES - (1 << c));
+  entries = new[1 << c];
+  foreach (entries[r]) entries[r] = rnd.range(0, room);
+  random_rows(1 << c, desc.len, 0, 65535, rows);
+  first = place("aborted", desc, rows, entries);
+  second = table_job("held at the abort", LOG2R + 1, 2 * BEAT_SAMPLES);
+  first.allowed_status = (1 << RSY_DD_ST_OK) | (1 << RSY_DD_ST_ABORTED);
+  second.allowed_status = (1 << RSY_DD_ST_OK) | (1 << RSY_DD_ST_ABORTED);
+endtask
+
+// expected status of the n-th job to start after an abort whose CTRL write had PREADY in P
+function automatic bit [7:0] status_after_abort(rsy_dd_job job, int unsigned order,
+                                                longint unsigned p);
+  if (job_starts.size() > order && job_starts[order] <= p + 1) begin
+    if (job.record_offered && job.record_offer <= p + 2) return 8'(1) << job.model.status;
+    return 8'(1) << RSY_DD_ST_ABORTED;
+  end
+  return 8'(1) << job.model.status;
+endfunction
+
+// one round from reset: both jobs posted, then an abort at offset cycles after ENABLE, or when
+// row, table and output traffic are all open (offset -2), or none (offset -1)
+task automatic abort_round(int unsigned round, longint signed offset, bit enable_at_once,
+                           output abort_timeline_t timeline, output int p_offset,
+                           output int record_margin, output bit [2:0] open_kinds);
+  rsy_dd_job first;
+  rsy_dd_job second;
+  rsy_dd_job jobs[$];
+  longint unsigned base;
+  longint unsigned p;
+  longint unsigned issue;
+  longint unsigned desc_seen;
+  bit [31:0] value;
+  int unsigned table_open;
+
+  restart_block(4, round);
+  slow_memory();
+  host.setup_ring(3);
+  host.write_ok(RSY_DD_REG_IRQ_ENABLE, 1 << RSY_DD_IRQ_ABORT_DONE);
+  abort_jobs(first, second);
+  jobs.push_back(first);
+  jobs.push_back(second);
+  host.post_descriptor(first);
+  host.enable(1);
+  base = cycles;
+
+  // the second job's doorbell once the first has output writes open, so that its early table
+  // read meets row reads and output writes
+  fork
+    begin
+      while (u_hbm.write_outstanding == 0 && !irq_watch) @(posedge clk);
+      host.post_descriptor(second);
+    end
+  join_none
+  p_offset = 0;
+  record_margin = 0;
+  open_kinds = 0;
+
+  if (offset == -1) begin
+    first.allowed_status = 1 << RSY_DD_ST_OK;
+    second.allowed_status = 1 << RSY_DD_ST_OK;
+    host.wait_all();
+    host.final_checks();
+    timeline.start = job_starts.size() > 0 ? job_starts[0] - base : 0;
+    timeline.record = first.record_offer - base;
+    timeline.end_cycle = first.record_b - base;
+    return;
+  end
+
+  if (offset == -2) begin
+    forever begin
+      table_open = 0;
+      foreach (u_hbm.reads[i]) if (u_hbm.reads[i].id == RSY_DD_TABLE_ID) table_open++;
+      if (u_hbm.spectrum_outstanding > 0 && table_open > 0 && u_hbm.write_outstanding > 0) break;
+      if (first.record_offered) break;
+      @(posedge clk);
+    end
+  end else begin
+    wait_cycles_until(base + offset);
+  end
+  issue = cycles;
+  table_open = 0;
+  foreach (u_hbm.reads[i]) if (u_hbm.reads[i].id == RSY_DD_TABLE_ID) table_open++;
+  open_kinds = {u_hbm.write_outstanding > 0, table_open > 0, u_hbm.spectrum_outstanding > 0};
+  irq_watch = 1;
+  host.write_ok(RSY_DD_REG_CTRL, 1 << RSY_DD_CTRL_ABORT);
+  #1;
+  if (enable_at_once) host.enable(1);
+  require(abort_writes.size() == 1, "the abort write was not seen");
+  p = abort_writes[0];
+  p_offset = p - issue;
+  discarded.delete();
+  foreach (jobs[j]) if (job_starts.size() <= j || job_starts[j] > p + 1) discarded.push_back(jobs[j]);
+
+  // ABORT_DONE once nothing is open
+  while (!irq_seen && cycles - p < 40000) @(posedge clk);
+  require(irq_seen, "no ABORT_DONE interrupt");
+  require(irq_reads_open == 0 && irq_writes_open == 0, $sformatf(
+          "ABORT_DONE with %0d reads and %0d writes open in the memory", irq_reads_open,
+          irq_writes_open));
+  foreach (desc_offers[i])
+  require(desc_offers[i] < p + 2 || desc_offers[i] > irq_cycle, $sformatf(
+          "descriptor read offered %0d cycles after the abort, before ABORT_DONE",
+          desc_offers[i] - p));
+  foreach (job_starts[i])
+  require(job_starts[i] < p + 2 || job_starts[i] > irq_cycle, $sformatf(
+          "job started %0d cycles after the abort, before ABORT_DONE", job_starts[i] - p));
+  irq_watch = 0;
+  host.read_ok(RSY_DD_REG_STATUS, value);
+  require(value[RSY_DD_STS_ABORT_DONE], $sformatf("STATUS 0x%02h after the abort", value));
+  host.read_ok(RSY_DD_REG_CTRL, value);
+  require(value[RSY_DD_CTRL_ENABLE] == enable_at_once && !value[RSY_DD_CTRL_ABORT], $sformatf(
+          "CTRL reads 0x%0h after the abort", value));
+  expect_irq_bits(1 << RSY_DD_IRQ_ABORT_DONE, "abort");
+  desc_seen = monitor.descriptor_reads;
+
+  first.allowed_status = status_after_abort(first, 0, p);
+  second.allowed_status = status_after_abort(second, 1, p);
+  if (first.record_offered) record_margin = int'(first.record_offer) - int'(p);
+  if (!enable_at_once) begin
+    host.enable(1);
+    host.read_ok(RSY_DD_REG_STATUS, value);
+    require(!value[RSY_DD_STS_ABORT_DONE], "ENABLE left STATUS.ABORT_DONE set");
+  end
+  host.wait_all();
+  host.final_checks();
+  require(monitor.descriptor_reads > desc_seen || second.record_done,
+          "the ring did not fetch again after the abort");
+  progress($sformatf("round %0d: abort P at %0d, first job status %0d, record offer %0d after P",
+                     round, p - base, first.status, record_margin));
+endtask
+
+task automatic test_abort_sweep();
+  abort_timeline_t timeline;
+  abort_timeline_t unused;
+  int p_offset;
+  int margin;
+  bit [2:0] open_kinds;
+  bit [2:0] kinds_seen = 0;
+  int unsigned round = 0;
+  bit kept = 0;
+  bit aborted = 0;
+  longint signed span;
+  real points[6] = '{0.0, 0.1, 0.3, 0.5, 0.7, 0.9};
+
+  abort_round(round++, -1, 0, timeline, p_offset, margin, open_kinds);
+  span = timeline.record - timeline.start;
+  require(span > 100, $sformatf("the aborted job takes %0d cycles", span));
+
+  // through the job, one round with ENABLE written again at once
+  foreach (points[n]) begin
+    longint signed offset = longint'(timeline.start) + longint'(points[n] * span)
+        - ((n == 0) ? 40 : 0);
+    abort_round(round++, offset < 1 ? 1 : offset, n == 3, unused, p_offset, margin, open_kinds);
+    kinds_seen |= open_kinds;
+  end
+  abort_round(round++, -2, 0, unused, p_offset, margin, open_kinds);
+  require(open_kinds == 3'b111, $sformatf("no abort with rows, table and writes all open (%b)",
+                                          open_kinds));
+  kinds_seen |= open_kinds;
+
+  // around the first offer of the completion AW, P from 6 before it to 1 after
+  for (int delta = -6; delta <= 1; delta++) begin
+    abort_round(round++, longint'(timeline.record) + delta - 2 - p_offset, 0, unused, p_offset,
+                margin, open_kinds);
+    if (margin == 2) kept = 1;
+    if (margin == 3) aborted = 1;
+  end
+  require(kept && aborted, $sformatf(
+          "the sweep missed the P+2 boundary (record at P+2 seen %0b, at P+3 seen %0b)", kept,
+          aborted));
+  require(kinds_seen == 3'b111, $sformatf("open traffic kinds seen at aborts %b", kinds_seen));
+  $display("%0s: %0d rounds, aborted job spans %0d cycles", test_name, round, span);
+endtask
+
+// reset
+
+// reset at a random point of the current traffic, then the first APB access in the first
+// cycle after the synchronized release
+task automatic reset_in_traffic(int unsigned hold);
+  bit [31:0] value;
+  bit slverr;
+  int unsigned delay = rnd.range(1, 2 * CLOCK_HALF - 1);
+  @(posedge clk);
+  #(delay);
+  rst_n = 0;
+  repeat (hold) begin
+    @(posedge clk);
+    #1;
+    if (axi_arvalid !== 1'b0 || axi_awvalid !== 1'b0 || axi_wvalid !== 1'b0
+        || axi_rready !== 1'b0 || axi_bready !== 1'b0 || irq !== 1'b0
+        || host_if.pready !== 1'b0)
+      fail("a port is not quiet in reset");
+  end
+  @(negedge clk);
+  rst_n = 1;
+  monitor = new();
+  monitor.verbose = host.verbose;
+  host = new(host_if, monitor, seed + hold);
+  host.verbose = monitor.verbose;
+  @(posedge clk);
+  @(posedge clk);
+  host.apb_read(RSY_DD_REG_ID, value, slverr);
+  require(!slverr && value == (RSY_DD_ID_BASE | RSY_DD_BUILD_ID), $sformatf(
+          "first APB read after reset: 0x%08h, PSLVERR %0b", value, slverr));
+  host.read_expect(RSY_DD_REG_CTRL, 0, "CTRL after reset");
+  host.read_expect(RSY_DD_REG_STATUS, 1 << RSY_DD_STS_IDLE, "STATUS after reset");
+  host.read_expect(RSY_DD_REG_DESC_HEAD, 0, "DESC_HEAD after reset");
+  host.read_expect(RSY_DD_REG_JOBS, 0, "JOBS after reset");
+  host.read_expect(RSY_DD_REG_IRQ_STATUS, 0, "IRQ_STATUS after reset");
+  host.read_expect(RSY_DD_REG_OUT_SAMPLES_LO, 0, "OUT_SAMPLES after reset");
+endtask
+
+task automatic test_reset_traffic();
+  int unsigned both_open = 0;
+  for (int unsigned round = 0; round < 3; round++) begin
+    rsy_dd_job jobs[$];
+    busy_memory();
+    start_engine(3, round == 1);
+    for (int n = 0; n < 8; n++) jobs.push_back(mixed_job($sformatf("round %0d job %0d", round, n)));
+    post_all(jobs);
+    // a random point of the traffic, moved on to the next cycle with reads and writes open
+    repeat (rnd.range(50, 600)) @(posedge clk);
+    for (int unsigned waited = 0; waited < 2000; waited++) begin
+      if (u_hbm.reads.size() > 0 && u_hbm.write_outstanding > 0) break;
+      @(posedge clk);
+    end
+    require(u_hbm.reads.size() + u_hbm.write_outstanding > 0, "nothing open at the reset");
+    if (u_hbm.reads.size() > 0 && u_hbm.write_outstanding > 0) both_open++;
+    reset_in_traffic(rnd.range(2, 12));
+  end
+  busy_memory();
+  start_engine(3);
+  begin
+    rsy_dd_job jobs[$];
+    for (int n = 0; n < 3; n++) jobs.push_back(mixed_job($sformatf("after the resets %0d", n)));
+    post_all(jobs);
+  end
+  finish_jobs();
+  require(both_open > 0, "no reset met reads and writes open together");
+endtask
+
+// a run from random flop and memory contents
+bit random_start_seen = 0;
+
+initial begin
+  string name;
+  if ($value$plusargs("TEST=%s", name) && name == "random_start") begin
+    #1;
+    if (!$isunknown(u_dut.job_tag) && u_dut.job_tag != 0) random_start_seen = 1;
+    if (!$isunknown(u_dut.job_in_base) && u_dut.job_in_base != 0) random_start_seen = 1;
+    if (!$isunknown(u_dut.tree_out_data) && u_dut.tree_out_data != 0) random_start_seen = 1;
+    if (!$isunknown(u_dut.rtn_ring_data) && u_dut.rtn_ring_data != 0) random_start_seen = 1;
+  end
+end
+
+task automatic test_random_start();
+  rsy_dd_job jobs[$];
+  require($test$plusargs("RANDOM_INIT"), "random_start runs only from a random start state");
+  require(random_start_seen, "no register of the engine held a random start value");
+  host.read_expect(RSY_DD_REG_ID, RSY_DD_ID_BASE | RSY_DD_BUILD_ID, "ID");
+  host.read_expect(RSY_DD_REG_STATUS, 1 << RSY_DD_STS_IDLE, "STATUS");
+  host.read_expect(RSY_DD_REG_IRQ_STATUS, 0, "IRQ_STATUS");
+  host.read_expect(RSY_DD_REG_DESC_SIZE, RSY_DD_DESC_SIZE_RESET, "DESC_SIZE");
+  busy_memory();
+  start_engine(3, 1);
+  for (int n = 0; n < 4; n++) jobs.push_back(mixed_job($sformatf("job %0d", n)));
+  post_all(jobs);
+  finish_jobs();
+endtask
+
+task automatic run_error_tests(input string name, output bit handled);
+  handled = 1;
+  case (name)
+    "invalid_rules": test_invalid_rules();
+    "range_edges": test_range_edges();
+    "read_errors": test_read_errors();
+    "write_errors": test_write_errors();
+    "ring_halts": test_ring_halts();
+    "abort_sweep": test_abort_sweep();
+    "reset_traffic": test_reset_traffic();
+    "random_start": test_random_start();
+    default: handled = 0;
+  endcase
+endtask
