@@ -172,7 +172,6 @@ module rsy_dd_tree_reader_chk #(
   input logic [3:0] queue_wr_q,
   input logic [3:0] queue_rd_q,
   input logic [CW-1:0] avail_q,
-  input logic [CW-1:0] reserved_q,
   input logic arrive_q,
   input logic ring_read,
   input logic ring_grant,
@@ -189,15 +188,14 @@ module rsy_dd_tree_reader_chk #(
     stream_valid && !job_start |-> queued < 4'd8)
   else $error("stream queue overflow");
 
-  a_counts :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    avail_q <= reserved_q && reserved_q <= CW'(BEATS))
-  else $error("beat buffer counts %0d of %0d reserved", avail_q, reserved_q);
+  a_count :
+  assert property (@(posedge clk) disable iff (!rst_n) avail_q <= CW'(BEATS))
+  else $error("beat buffer count %0d above %0d", avail_q, BEATS);
 
-  // a read is asked only with a free beat place
+  // a read is asked only with a free beat place and none arriving
   a_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ring_read |-> reserved_q < CW'(BEATS))
+    ring_read |-> avail_q < CW'(BEATS) && !arrive_q)
   else $error("ring read without a free beat place");
 
   a_ready :

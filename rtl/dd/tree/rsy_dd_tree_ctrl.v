@@ -86,6 +86,7 @@ module rsy_dd_tree_ctrl (
   // job setup
   reg [1:0] setup_q;
   reg ready_q;
+  reg run_q;
   reg [3:0] cfg_c_q;
   reg [LENW-1:0] cfg_tout_q;
   reg [LENW-1:0] pair_last_q;
@@ -115,7 +116,8 @@ module rsy_dd_tree_ctrl (
   wire counted;
   wire [IW-1:0] sat_sum;
 
-  assign run = job_active && !job_invalid && !job_stop && ready_q && !job_start;
+  // the job inputs are registered before they gate the readers and the network
+  assign run = run_q && !job_stop && !job_start;
 
   // fields are copied the cycle after job_start, and the derived lengths one cycle later
   assign span = 5'd1 << cfg_k;
@@ -128,6 +130,7 @@ module rsy_dd_tree_ctrl (
     if (!rst_n) begin
       setup_q <= 2'b00;
       ready_q <= 1'b0;
+      run_q <= 1'b0;
       cfg_c_q <= 4'd0;
       cfg_tout_q <= {LENW{1'b0}};
       cfg_k <= {KW{1'b0}};
@@ -138,6 +141,7 @@ module rsy_dd_tree_ctrl (
       keep_pairs_q <= {LENW{1'b0}};
     end else begin
       setup_q <= {setup_q[0], job_start};
+      run_q <= job_active && !job_invalid && !job_stop && ready_q && !job_start;
       if (job_start) begin
         ready_q <= 1'b0;
       end else if (setup_q[1]) begin

@@ -84,9 +84,7 @@ module rsy_dd_tree_reader (
   reg [LENW-1:0] left_q;
   reg [LW-1:0] lane_q;
   reg [SLOTS-1:0] filled_q;
-  reg [CW-1:0] reserved_q;
   reg arrive_q;
-  reg [LW-1:0] arrive_lane_q;
 
   // beat buffer
   reg [DW-1:0] beat_q[0:BEATS-1];
@@ -161,11 +159,14 @@ module rsy_dd_tree_reader (
   assign beats = cfg_narrow ? (span >> (RSY_DD_LOG2_BEAT_S16 + 1)) :
       (span >> RSY_DD_LOG2_BEAT_S16);
 
-  // ring reads
-  assign ring_read = run && busy_q && filled_q[slot_q] && (reserved_q != BEATS[CW-1:0]);
+  // The grant is combinational in the ring, so it is only registered here
+  // and the read position moves in the next cycle, when no read is asked.
+  assign ring_read = run && busy_q && !arrive_q && filled_q[slot_q] &&
+      (avail_q != BEATS[CW-1:0]);
   assign ring_addr = {slot_q, word_q};
   assign grant = ring_read && ring_grant;
-  assign leave = grant && ((word_q == LAST_WORD[BW-1:0]) || (left_q == {{(LENW - 1) {1'b0}}, 1'b1}));
+  assign leave = arrive_q &&
+      ((word_q == LAST_WORD[BW-1:0]) || (left_q == {{(LENW - 1) {1'b0}}, 1'b1}));
 
   assign fill_mask = fill_valid ? ({{(SLOTS - 1) {1'b0}}, 1'b1} << fill_slot) : {SLOTS{1'b0}};
   assign leave_mask = leave ? ({{(SLOTS - 1) {1'b0}}, 1'b1} << slot_q) : {SLOTS{1'b0}};
@@ -179,7 +180,6 @@ module rsy_dd_tree_reader (
       lane_q <= {LW{1'b0}};
       filled_q <= {SLOTS{1'b0}};
       arrive_q <= 1'b0;
-      arrive_lane_q <= {LW{1'b0}};
       slot_free <= 1'b0;
     end else if (job_start) begin
       busy_q <= 1'b0;
@@ -192,14 +192,13 @@ module rsy_dd_tree_reader (
     end else begin
       filled_q <= (filled_q & ~leave_mask) | fill_mask;
       arrive_q <= grant;
-      arrive_lane_q <= lane_q;
       slot_free <= leave;
       if (load) begin
         busy_q <= 1'b1;
         word_q <= head_word;
         left_q <= beats;
         lane_q <= head_lane;
-      end else if (grant) begin
+      end else if (arrive_q) begin
         word_q <= word_q + 1'b1;
         left_q <= left_q - 1'b1;
         if (left_q == {{(LENW - 1) {1'b0}}, 1'b1}) begin
@@ -221,12 +220,10 @@ module rsy_dd_tree_reader (
       write_q <= {PW{1'b0}};
       head_q <= {PW{1'b0}};
       avail_q <= {CW{1'b0}};
-      reserved_q <= {CW{1'b0}};
     end else if (job_start) begin
       write_q <= {PW{1'b0}};
       head_q <= {PW{1'b0}};
       avail_q <= {CW{1'b0}};
-      reserved_q <= {CW{1'b0}};
     end else begin
       if (arrive_q) begin
         write_q <= write_next;
@@ -235,14 +232,13 @@ module rsy_dd_tree_reader (
         head_q <= head_next;
       end
       avail_q <= avail_q + {{(CW - 1) {1'b0}}, arrive_q} - {{(CW - 1) {1'b0}}, pop};
-      reserved_q <= reserved_q + {{(CW - 1) {1'b0}}, grant} - {{(CW - 1) {1'b0}}, pop};
     end
   end
 
   always @(posedge clk) begin
     if (arrive_q) begin
       beat_q[write_q] <= ring_data;
-      beat_lane_q[write_q] <= arrive_lane_q;
+      beat_lane_q[write_q] <= lane_q;
     end
   end
 

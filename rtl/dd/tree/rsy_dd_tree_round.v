@@ -26,18 +26,25 @@ module rsy_dd_tree_round (
   output wire [N*XW-1:0] out_data;
   output wire [N-1:0] out_sat;
 
+  reg [SUMW-1:0] below_q;
+  reg [SUMW-1:0] half_q;
   reg [N*SUMW-1:0] quotient_q;
   reg [N-1:0] up_q;
 
-  wire [SUMW-1:0] below;
-  wire [SUMW-1:0] half;
   wire [N*SUMW-1:0] quotient;
   wire [N-1:0] up;
 
   // bits of the sum under the rounding point, and the half bit itself
-  assign below = ~({SUMW{1'b1}} << cfg_shift);
-  assign half = (cfg_shift == {HW{1'b0}}) ? {SUMW{1'b0}} :
-      ({{(SUMW - 1) {1'b0}}, 1'b1} << (cfg_shift - 1'b1));
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      below_q <= {SUMW{1'b0}};
+      half_q <= {SUMW{1'b0}};
+    end else begin
+      below_q <= ~({SUMW{1'b1}} << cfg_shift);
+      half_q <= (cfg_shift == {HW{1'b0}}) ? {SUMW{1'b0}} :
+          ({{(SUMW - 1) {1'b0}}, 1'b1} << (cfg_shift - 1'b1));
+    end
+  end
 
   // shift and round to nearest, ties to even
   genvar sample;
@@ -48,9 +55,9 @@ module rsy_dd_tree_round (
       wire [SUMW:0] rounded;
 
       assign sum = in_data[sample*SUMW+:SUMW];
-      assign rest = sum & below;
+      assign rest = sum & below_q;
       assign quotient[sample*SUMW+:SUMW] = sum >> cfg_shift;
-      assign up[sample] = (rest > half) || ((rest == half) && (half != {SUMW{1'b0}}) &&
+      assign up[sample] = (rest > half_q) || ((rest == half_q) && (half_q != {SUMW{1'b0}}) &&
           quotient[sample*SUMW]);
 
       // saturate to the sample width

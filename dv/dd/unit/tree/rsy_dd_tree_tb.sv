@@ -203,7 +203,6 @@ module rsy_dd_tree_tb;
     .queue_wr_q  (queue_wr_q),
     .queue_rd_q  (queue_rd_q),
     .avail_q     (avail_q),
-    .reserved_q  (reserved_q),
     .arrive_q    (arrive_q),
     .ring_read   (ring_read),
     .ring_grant  (ring_grant),
