@@ -83,8 +83,16 @@ module rsy_dd_fetch_walk (
   output wire [LW-1:0] walk_lane;
   output reg walk_range;
 
-  // job constants, loaded the cycle after the start
+  // job constants, loaded over the two cycles after the start
   reg start_q;
+  reg setup_q;
+  reg [LENW-1:0] tout_q;
+  reg [LENW-1:0] len_q;
+  reg [RSY_DD_K_W-1:0] k_q;
+  reg narrow_q;
+  reg [PW-1:0] pitch_q;
+  reg [PW+1:0] pitch3_q;
+  reg [AW-1:0] base_q;
   reg [BYTES_W-1:0] bytes_m1_q;
   reg [BYTES_W-1:0] limit_q;
   reg limit_neg_q;
@@ -115,8 +123,14 @@ module rsy_dd_fetch_walk (
   reg [AW-1:0] sum_b3_q;
   reg [NB_W-1:0] beats3_q;
   reg [LW-1:0] lane3_q;
+  reg v4_q;
+  reg [RW-1:0] p4_q;
+  reg [BA_W-1:0] beat4_q;
+  reg [NB_W-1:0] beats4_q;
+  reg [LW-1:0] lane4_q;
 
-  wire [LENW:0] window;
+  wire [LENW:0] spread_m1;
+  wire [LENW:0] window_m1;
   wire [BYTES_W:0] limit_diff;
   wire slice_go;
   wire emit;
@@ -130,24 +144,43 @@ module rsy_dd_fetch_walk (
   wire [R-1:0] too_far;
   wire range_fail;
 
-  // window length and the table limit
-  assign window = {1'b0, job_tout} + ({{LENW{1'b0}}, 1'b1} << job_k) - 1'b1;
-  assign limit_diff = {2'b00, job_len} - {1'b0, window};
+  // the window is T_out + 2^k - 1 samples
+  assign spread_m1 = ({{LENW{1'b0}}, 1'b1} << k_q) - 1'b1;
+  assign window_m1 = {1'b0, tout_q} + spread_m1 - 1'b1;
+  assign limit_diff = {2'b00, len_q} - {2'b00, tout_q} - {1'b0, spread_m1};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       start_q     <= 1'b0;
+      setup_q     <= 1'b0;
+      tout_q      <= {LENW{1'b0}};
+      len_q       <= {LENW{1'b0}};
+      k_q         <= {RSY_DD_K_W{1'b0}};
+      narrow_q    <= 1'b0;
+      pitch_q     <= {PW{1'b0}};
+      pitch3_q    <= {(PW + 2) {1'b0}};
+      base_q      <= {AW{1'b0}};
       bytes_m1_q  <= {BYTES_W{1'b0}};
       limit_q     <= {BYTES_W{1'b0}};
       limit_neg_q <= 1'b0;
       last_q      <= {QW{1'b0}};
     end else begin
       start_q <= job_start;
+      setup_q <= start_q;
       if (start_q) begin
-        bytes_m1_q  <= job_narrow ? window - 1'b1 : {window[LENW-1:0], 1'b0} - 1'b1;
+        tout_q   <= job_tout;
+        len_q    <= job_len;
+        k_q      <= job_k;
+        narrow_q <= job_narrow;
+        pitch_q  <= job_in_pitch;
+        base_q   <= job_in_base;
+        last_q   <= ({{(QW - 1) {1'b0}}, 1'b1} << (job_c - RSY_DD_LOG2R[3:0])) - 1'b1;
+      end
+      if (setup_q) begin
+        pitch3_q    <= {2'b00, pitch_q} + {1'b0, pitch_q, 1'b0};
+        bytes_m1_q  <= narrow_q ? window_m1 : {window_m1[LENW-1:0], 1'b1};
         limit_q     <= limit_diff[BYTES_W-1:0];
         limit_neg_q <= limit_diff[BYTES_W];
-        last_q      <= ({{(QW - 1) {1'b0}}, 1'b1} << (job_c - RSY_DD_LOG2R[3:0])) - 1'b1;
       end
     end
   end
@@ -186,7 +219,7 @@ module rsy_dd_fetch_walk (
       walk_range <= 1'b0;
       if (job_start) begin
         run_q <= 1'b0;
-      end else if (start_q) begin
+      end else if (setup_q) begin
         run_q <= job_active && !job_invalid;
         group_q <= {QW{1'b0}};
         row_q <= {RW{1'b0}};
@@ -240,21 +273,50 @@ module rsy_dd_fetch_walk (
   assign i_now = net_row & k_mask;
   assign in_row = ((group & ~s_mask) << job_k) | (i_now << job_s) | (group & s_mask);
 
+  // pitch times 0 to 3, the job's 3x pitch being kept ready
+  function [PW+1:0] pitch_pair;
+    input [PW-1:0] pitch;
+    input [PW+1:0] pitch3;
+    input [1:0] bits;
+    begin
+      case (bits)
+        2'd0: pitch_pair = {(PW + 2) {1'b0}};
+        2'd1: pitch_pair = {2'b00, pitch};
+        2'd2: pitch_pair = {1'b0, pitch, 1'b0};
+        default: pitch_pair = pitch3;
+      endcase
+    end
+  endfunction
+
+  // pitch times a 4-bit digit, as two 2-bit digits and one add
+  function [PP_W-1:0] pitch_digit;
+    input [PW-1:0] pitch;
+    input [PW+1:0] pitch3;
+    input [3:0] digit;
+    begin
+      pitch_digit = {2'b00, pitch_pair(pitch, pitch3, digit[1:0])} +
+          {pitch_pair(pitch, pitch3, digit[3:2]), 2'b00};
+    end
+  endfunction
+
   // stage 1: start sample and the pitch digit products
   wire [OW-1:0] ij_product;
   wire [OW-1:0] start_now;
   wire [ROW_PAD_W-1:0] row_pad;
   wire [PP_W-1:0] pp_low;
   wire [PP_W-1:0] pp_mid;
-  wire [AW-9:0] pp_high;
 
   // i*j stays below C, and only the low 32 bits of the top digit's product reach the address
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PP_W-1:0] pp_high;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   assign ij_product = {{(OW - RW) {1'b0}}, i1_q} * {{(OW - CW) {1'b0}}, j1_q};
   assign start_now = job_table ? slice_q[p1_q*OW+:OW] : ij_product;
   assign row_pad = {{(ROW_PAD_W - CW) {1'b0}}, in_row1_q};
-  assign pp_low = {4'd0, job_in_pitch} * {{PW{1'b0}}, row_pad[3:0]};
-  assign pp_mid = {4'd0, job_in_pitch} * {{PW{1'b0}}, row_pad[7:4]};
-  assign pp_high = job_in_pitch * {{(PW - 4) {1'b0}}, row_pad[11:8]};
+  assign pp_low = pitch_digit(pitch_q, pitch3_q, row_pad[3:0]);
+  assign pp_mid = pitch_digit(pitch_q, pitch3_q, row_pad[7:4]);
+  assign pp_high = pitch_digit(pitch_q, pitch3_q, row_pad[11:8]);
 
   // stage 2: byte offset, beat count, lane and two partial sums
   wire [OW:0] start_bytes;
@@ -269,39 +331,42 @@ module rsy_dd_fetch_walk (
   wire [AW-1:0] pp_1;
   wire [AW-1:0] pp_2;
 
-  assign start_bytes = job_narrow ? {1'b0, start2_q} : {start2_q, 1'b0};
+  assign start_bytes = narrow_q ? {1'b0, start2_q} : {start2_q, 1'b0};
   assign beat_offset = start_bytes[BEAT_SHIFT-1:0];
   assign end_offset = {{(BYTES_W + 1 - BEAT_SHIFT) {1'b0}}, beat_offset} + {1'b0, bytes_m1_q};
   assign beats_now = end_offset[BYTES_W:BEAT_SHIFT] + 1'b1;
-  assign lane_now = job_narrow ? beat_offset[LW-1:0] : {1'b0, beat_offset[BEAT_SHIFT-1:1]};
+  assign lane_now = narrow_q ? beat_offset[LW-1:0] : {1'b0, beat_offset[BEAT_SHIFT-1:1]};
   assign pp_0 = {{(AW - PP_W) {1'b0}}, pp_low2_q};
   assign pp_1 = {pp_mid2_q, 4'd0};
   assign pp_2 = {pp_high2_q, 8'd0};
 
-  // stage 3: byte address of the window's first sample
+  // stage 3: byte address of the window's first sample, registered before it fans out
   /* verilator lint_off UNUSEDSIGNAL */
   wire [AW-1:0] first_byte;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign first_byte = sum_a3_q + sum_b3_q;
-  assign walk_beat = first_byte[AW-1:BEAT_SHIFT];
-  assign walk_beats = beats3_q;
-  assign walk_lane = lane3_q;
-  assign walk_write = v3_q ? ({{(R - 1) {1'b0}}, 1'b1} << p3_q) : {R{1'b0}};
+  assign walk_beat = beat4_q;
+  assign walk_beats = beats4_q;
+  assign walk_lane = lane4_q;
+  assign walk_write = v4_q ? ({{(R - 1) {1'b0}}, 1'b1} << p4_q) : {R{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       v1_q <= 1'b0;
       v2_q <= 1'b0;
       v3_q <= 1'b0;
+      v4_q <= 1'b0;
     end else if (job_start) begin
       v1_q <= 1'b0;
       v2_q <= 1'b0;
       v3_q <= 1'b0;
+      v4_q <= 1'b0;
     end else begin
       v1_q <= emit;
       v2_q <= v1_q;
       v3_q <= v2_q;
+      v4_q <= v3_q;
     end
   end
 
@@ -321,6 +386,10 @@ module rsy_dd_fetch_walk (
       sum_b3_q <= {AW{1'b0}};
       beats3_q <= {NB_W{1'b0}};
       lane3_q <= {LW{1'b0}};
+      p4_q <= {RW{1'b0}};
+      beat4_q <= {BA_W{1'b0}};
+      beats4_q <= {NB_W{1'b0}};
+      lane4_q <= {LW{1'b0}};
     end else begin
       if (emit) begin
         p1_q <= row_q;
@@ -333,14 +402,20 @@ module rsy_dd_fetch_walk (
         start2_q <= start_now;
         pp_low2_q <= pp_low;
         pp_mid2_q <= pp_mid;
-        pp_high2_q <= pp_high;
+        pp_high2_q <= pp_high[AW-9:0];
       end
       if (v2_q) begin
         p3_q <= p2_q;
         sum_a3_q <= pp_0 + pp_1;
-        sum_b3_q <= job_in_base + pp_2 + {{(AW - OW - 1) {1'b0}}, start_bytes};
+        sum_b3_q <= base_q + pp_2 + {{(AW - OW - 1) {1'b0}}, start_bytes};
         beats3_q <= beats_now;
         lane3_q <= lane_now;
+      end
+      if (v3_q) begin
+        p4_q <= p3_q;
+        beat4_q <= first_byte[AW-1:BEAT_SHIFT];
+        beats4_q <= beats3_q;
+        lane4_q <= lane3_q;
       end
     end
   end
