@@ -241,20 +241,20 @@ module rsy_dd_top_flow_chk #(
   wire [39:0] ar_bytes = 40'(axi_arlen + 1) << BEAT_SHIFT;
   wire [39:0] aw_bytes = 40'(axi_awlen + 1) << BEAT_SHIFT;
   wire [39:0] row_offset = axi_araddr - job_in_base;
-  wire [39:0] row_index = (job_in_pitch != 0) ? row_offset / job_in_pitch : '1;
-  wire [39:0] row_within = (job_in_pitch != 0) ? row_offset % job_in_pitch : '1;
-  wire [39:0] row_bytes = ((40'(job_len) << !job_narrow) + BEAT_BYTES - 1) >> BEAT_SHIFT
+  wire [39:0] row_index = (job_in_pitch != 0) ? row_offset / 40'(job_in_pitch) : '1;
+  wire [39:0] row_within = (job_in_pitch != 0) ? row_offset % 40'(job_in_pitch) : '1;
+  wire [39:0] row_bytes = ((40'(job_len) << !job_narrow) + 40'(BEAT_BYTES - 1)) >> BEAT_SHIFT
       << BEAT_SHIFT;
   wire row_inside = axi_araddr >= job_in_base && row_index < (40'd1 << job_c)
       && row_within + ar_bytes <= row_bytes;
   wire [39:0] out_offset = axi_awaddr - job_out_base;
-  wire [39:0] out_index = (job_out_pitch != 0) ? out_offset / job_out_pitch : '1;
-  wire [39:0] out_within = (job_out_pitch != 0) ? out_offset % job_out_pitch : '1;
+  wire [39:0] out_index = (job_out_pitch != 0) ? out_offset / 40'(job_out_pitch) : '1;
+  wire [39:0] out_within = (job_out_pitch != 0) ? out_offset % 40'(job_out_pitch) : '1;
   wire out_inside = axi_awaddr >= job_out_base && out_index < (40'd1 << job_c)
       && out_within + aw_bytes <= 40'(job_tout) << 1;
-  wire [39:0] table_end = job_table_base + ((40'd2 << job_c) + BEAT_BYTES - 1 >> BEAT_SHIFT
+  wire [39:0] table_end = job_table_base + ((40'd2 << job_c) + 40'(BEAT_BYTES - 1) >> BEAT_SHIFT
       << BEAT_SHIFT);
-  wire [39:0] next_table_end = job_next_table_base + ((40'd2 << job_next_c) + BEAT_BYTES - 1
+  wire [39:0] next_table_end = job_next_table_base + ((40'd2 << job_next_c) + 40'(BEAT_BYTES - 1)
       >> BEAT_SHIFT << BEAT_SHIFT);
   wire table_inside = axi_araddr >= job_table_base && axi_araddr + ar_bytes <= table_end;
   wire next_table_inside = axi_araddr >= job_next_table_base
