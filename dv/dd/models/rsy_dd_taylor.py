@@ -87,7 +87,8 @@ def main():
         problems.append(f"stimulus error: a tree sum reaches {expected.max()}")
     wrong = np.argwhere(expected != output)
     for row, time in wrong[:10]:
-        problems.append(f"row {row} time {time}: {output[row, time]}, tree sum {expected[row, time]}")
+        problems.append(f"row {row} time {time}: {output[row, time]}, "
+                        f"tree sum {expected[row, time]}")
     if len(wrong) > 10:
         problems.append(f"{len(wrong)} samples differ in all")
 
@@ -102,7 +103,8 @@ def main():
     if problems:
         print("FAIL " + "\n     ".join(problems))
         sys.exit(1)
-    text = f"PASS {channels} trials of {tout} samples equal the direct sums over {channels} channels"
+    text = (f"PASS {channels} trials of {tout} samples equal the direct sums over "
+            f"{channels} channels")
     if pulse is not None:
         text += f", peak at trial {pulse[0]} time {pulse[1]}"
     print(text)

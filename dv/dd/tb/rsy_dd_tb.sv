@@ -265,7 +265,8 @@ module rsy_dd_tb;
     if (host.pending.size() > 0)
       $display("oldest pending: %0s, %0d row bursts, %0d output bursts, record %0s",
                host.pending[0].describe(), host.pending[0].row_bursts,
-               host.pending[0].out_bursts.size(), host.pending[0].record_done ? "done" : "not seen");
+               host.pending[0].out_bursts.size(),
+               host.pending[0].record_done ? "done" : "not seen");
     $display("memory: %0d reads and %0d write bursts outstanding, %0d R beats, %0d W beats",
              u_hbm.reads.size(), u_hbm.write_outstanding, u_hbm.r_beats, u_hbm.w_beats);
   endfunction

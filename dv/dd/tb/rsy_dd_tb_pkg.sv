@@ -108,19 +108,21 @@ package rsy_dd_tb_pkg;
     bit [31:0] record[16];
     int unsigned status;
 
+    // the fields as the engine sees them, cut to their widths
     function new(string name, rsy_dd_desc_t desc);
       this.name = name;
-      this.desc = desc;
       words = rsy_dd_desc_encode(desc);
-      model = new(desc);
+      this.desc = rsy_dd_desc_decode(words);
+      model = new(this.desc);
       allowed_status = 8'(1) << model.status;
     endfunction
 
     // shape in one line, for messages
     function string describe();
-      return $sformatf("%0s (c %0d s %0d k %0d T_out %0d L %0d shift %0d%0s%0s)", name, desc.c,
-                       desc.s, desc.k, desc.tout, desc.len, desc.shift,
-                       desc.narrow ? " narrow" : "", desc.use_table ? " table" : "");
+      return $sformatf("%0s (c %0d s %0d k %0d T_out %0d L %0d shift %0d%0s%0s%0s)", name,
+                       desc.c, desc.s, desc.k, desc.tout, desc.len, desc.shift,
+                       desc.narrow ? " narrow" : "", desc.use_table ? " table" : "",
+                       model.rule != 0 ? $sformatf(", breaks rule %0d", model.rule) : "");
     endfunction
 
     function longint unsigned table_bytes();
@@ -197,7 +199,8 @@ package rsy_dd_tb_pkg;
 
     function void on_ar(longint unsigned cycle, bit [6:0] id, longint unsigned address,
                         int unsigned beats);
-      if (verbose > 1) $display("[%0d] monitor: AR id %0d 0x%0h %0d beats", cycle, id, address, beats);
+      if (verbose > 1)
+        $display("[%0d] monitor: AR id %0d 0x%0h %0d beats", cycle, id, address, beats);
       if (id < RSY_DD_RD_TAGS) begin
         rsy_dd_job job = current("row read");
         row_bursts++;
@@ -281,7 +284,8 @@ package rsy_dd_tb_pkg;
           if (check_data) check_beat(job, address, beat.data);
         end
         open_writes[0].received++;
-        if (open_writes[0].received == open_writes[0].beats) answered.push_back(open_writes.pop_front());
+        if (open_writes[0].received == open_writes[0].beats)
+          answered.push_back(open_writes.pop_front());
       end
     endfunction
 
@@ -338,6 +342,7 @@ package rsy_dd_tb_pkg;
     int unsigned desc_size_log2 = 1;
     bit [15:0] tail = 0;
     bit [15:0] head = 0;
+    bit [15:0] rung_tail = 0;
     rsy_dd_job pending[$];
     rsy_dd_job completed[$];
     bit use_irq = 0;
@@ -406,8 +411,8 @@ package rsy_dd_tb_pkg;
       end
     endfunction
 
-    function void write_rows(longint unsigned base, longint unsigned pitch, ref int unsigned rows[][],
-                             input bit narrow);
+    function void write_rows(longint unsigned base, longint unsigned pitch,
+                             ref int unsigned rows[][], input bit narrow);
       foreach (rows[r]) write_samples(base + r * pitch, rows[r], narrow);
     endfunction
 
@@ -475,6 +480,7 @@ package rsy_dd_tb_pkg;
       desc_size_log2 = size_log2;
       tail = 0;
       head = 0;
+      rung_tail = 0;
       write_ok(RSY_DD_REG_DESC_BASE_LO, base[31:0]);
       write_ok(RSY_DD_REG_DESC_BASE_HI, 32'(base[39:32]));
       write_ok(RSY_DD_REG_DESC_SIZE, size_log2);
@@ -505,8 +511,12 @@ package rsy_dd_tb_pkg;
       return tail - head;
     endfunction
 
+    // a full ring is waited out, with the doorbell rung first for what it holds
     task post_descriptor(rsy_dd_job job, bit doorbell = 1);
-      while (in_flight() >= (1 << desc_size_log2)) service();
+      while (in_flight() >= (1 << desc_size_log2)) begin
+        if (rung_tail != tail) ring_doorbell();
+        service();
+      end
       job.index = tail;
       job.slot = desc_base + 64 * (tail % (1 << desc_size_log2));
       for (int w = 0; w < 16; w++) memory.write32(job.slot + 4 * w, job.words[32*w+:32]);
@@ -519,6 +529,7 @@ package rsy_dd_tb_pkg;
     endtask
 
     task ring_doorbell();
+      rung_tail = tail;
       write_ok(RSY_DD_REG_DESC_TAIL, 32'(tail));
     endtask
 
@@ -555,6 +566,7 @@ package rsy_dd_tb_pkg;
     endtask
 
     task wait_all();
+      if (rung_tail != tail) ring_doorbell();
       while (pending.size() > 0) service();
     endtask
 
@@ -604,7 +616,8 @@ package rsy_dd_tb_pkg;
       bit whole;
       longint unsigned span;
 
-      if (!job.record_done) fail($sformatf("%0s: DESC_HEAD passed it before its record's B", job.name));
+      if (!job.record_done)
+        fail($sformatf("%0s: DESC_HEAD passed it before its record's B", job.name));
       for (int w = 0; w < 16; w++) job.record[w] = memory.read32(job.slot + 4 * w);
       job.status = job.record[RSY_DD_CW_STATUS][2:0];
       job.checked = 1;
@@ -650,12 +663,13 @@ package rsy_dd_tb_pkg;
       end
       if (model.rule != 0) return;
 
-      // cycle count against the ports
+      // cycle count against the ports. A job with a table can start before its first table
+      // burst has returned, and the wait for it counts, so only the lower bound holds there.
       if (job.row_read_seen) begin
         span = job.record_offer - job.first_row_offer;
         if (!job.record_offered) fail($sformatf("%0s: no completion AW offer seen", job.name));
         else if (job.record[RSY_DD_CW_CYCLES] < span
-                 || job.record[RSY_DD_CW_CYCLES] > span + RECORD_LIMIT)
+                 || !job.desc.use_table && job.record[RSY_DD_CW_CYCLES] > span + RECORD_LIMIT)
           fail($sformatf("%0s: record gives %0d cycles, first row AR to record AW is %0d",
                          job.name, job.record[RSY_DD_CW_CYCLES], span));
       end
