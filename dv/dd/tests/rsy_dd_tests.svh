@@ -67,7 +67,8 @@ endfunction
 
 // input, output and table placed in fresh memory, then the expected outcome
 function automatic rsy_dd_job place(string name, rsy_dd_desc_t desc, ref int unsigned rows[][],
-                                    ref int unsigned entries[], input longint unsigned in_offset = 0,
+                                    ref int unsigned entries[],
+                                    input longint unsigned in_offset = 0,
                                     longint unsigned out_offset = 0);
   longint unsigned channels = 64'd1 << desc.c;
   if (desc.in_base == 0) desc.in_base = host.allocate(channels * desc.in_pitch, 4096, in_offset);
@@ -109,9 +110,10 @@ task automatic finish_jobs();
   host.wait_all();
   host.final_checks();
   require(host.jobs > 0, "no job was checked");
-  $display("%0s: %0d jobs checked in %0d cycles, %0d row bursts, %0d output beats, peak %0d reads and %0d writes open",
-           test_name, host.jobs, cycles, monitor.row_bursts, monitor.out_w_beats,
-           u_hbm.max_spectrum_outstanding, u_hbm.max_write_outstanding);
+  $display("%0s: %0d jobs checked in %0d cycles, %0d row bursts, %0d output beats",
+           test_name, host.jobs, cycles, monitor.row_bursts, monitor.out_w_beats);
+  $display("memory: peak %0d row reads and %0d writes open", u_hbm.max_spectrum_outstanding,
+           u_hbm.max_write_outstanding);
 endtask
 
 // the staircase delay of channel ch in trial d of the full tree of 2^levels channels
@@ -194,8 +196,8 @@ task automatic run_chain(string name, int unsigned steps[$], int unsigned tout,
 
   foreach (steps[p]) c += steps[p];
   chain_lengths(steps, tout, touts, length);
-  require(filterbank[0].size() == length, $sformatf("%0s: filterbank of %0d samples, chain needs %0d",
-                                                    name, filterbank[0].size(), length));
+  require(filterbank[0].size() == length, $sformatf(
+          "%0s: filterbank of %0d samples, chain needs %0d", name, filterbank[0].size(), length));
   rows = filterbank;
   foreach (steps[p]) begin
     desc = shape(c, level, steps[p], touts[p], p == 0, 0);
@@ -488,7 +490,8 @@ task automatic test_pulse();
   trial = rnd.range(1, 255);
   time_index = rnd.range(0, 2 * BEAT_SAMPLES - 1);
   random_rows(256, length, 0, 63, filterbank);
-  for (int unsigned ch = 0; ch < 256; ch++) filterbank[ch][time_index+tree_delay(ch, trial, 8)] += 128;
+  for (int unsigned ch = 0; ch < 256; ch++)
+  filterbank[ch][time_index+tree_delay(ch, trial, 8)] += 128;
   run_chain("pulse", steps, 2 * BEAT_SAMPLES, filterbank, last);
   for (int unsigned r = 0; r < 256; r++) begin
     host.read_samples(last.model.output_row_address(r), last.desc.tout, 0, samples);
@@ -528,7 +531,8 @@ function automatic rsy_dd_job mixed_job(string name);
     foreach (entries[r]) entries[r] = rnd.range(0, room);
   end
   desc.len += rnd.range(0, 40);
-  desc.in_pitch = (longint'(desc.len) * (desc.narrow ? 1 : 2) + 63) / 64 * 64 + 64 * rnd.range(0, 3);
+  desc.in_pitch = (longint'(desc.len) * (desc.narrow ? 1 : 2) + 63) / 64 * 64;
+  desc.in_pitch += 64 * rnd.range(0, 3);
   desc.out_pitch += 64 * rnd.range(0, 3);
   random_rows(1 << c, desc.len, 0, desc.narrow ? 255 : 65535, rows);
   return place(name, desc, rows, entries, 64 * rnd.range(0, 63), 64 * rnd.range(0, 63));
@@ -562,9 +566,9 @@ function automatic rsy_dd_desc_t break_rule(rsy_dd_desc_t desc, int unsigned rul
     end
     8: desc.tout = (variant == 0) ? 0 : BEAT_SAMPLES / 2;
     9: desc.len = (variant == 0) ? 0 : (1 << RSY_DD_LEN_LOG2_MAX) + 1;
-    10: desc.len -= 1;
+    10: desc.len = pass_length(desc.s, desc.k, desc.tout) - 1;
     11: desc.in_pitch = (longint'(desc.len) * (desc.narrow ? 1 : 2) + 63) / 64 * 64 - 64;
-    12: desc.out_pitch = (variant == 0) ? 0 : (2 * desc.tout / 64) * 64 - 64;
+    12: desc.out_pitch = (variant == 0) ? 0 : (2 * longint'(desc.tout) - 1) / 64 * 64;
     default: ;
   endcase
   return desc;
@@ -606,6 +610,7 @@ task automatic test_random();
       rsy_dd_desc_t desc = break_rule(job.desc, rnd.range(1, RSY_DD_REF_RULES), rnd.range(0, 1));
       desc.tag = rnd.next();
       job = new($sformatf("random job %0d, invalid", n), desc);
+      require(job.model.rule != 0, $sformatf("%0s is valid", job.describe()));
     end
     jobs.push_back(job);
     if (rnd.percent(30)) begin
@@ -623,6 +628,9 @@ task automatic test_throughput(string name, bit narrow, int unsigned r_stalls, r
   rsy_dd_job job;
   rsy_dd_desc_t desc = shape(8, 0, LOG2R, 4096, narrow, narrow ? 0 : LOG2R);
   longint unsigned span;
+  longint unsigned busy;
+  longint unsigned wait_ring;
+  longint unsigned wait_out;
   real rate;
   target_memory(r_stalls);
   host.poll_cycles = 1024;
@@ -635,6 +643,11 @@ task automatic test_throughput(string name, bit narrow, int unsigned r_stalls, r
           "the job did not complete normally");
   span = job.last_output_b - job.first_row_offer + 1;
   rate = real'(job.model.samples_written()) / real'(span);
+  host.read64(RSY_DD_REG_BUSY_LO, busy);
+  host.read64(RSY_DD_REG_WAIT_RING_LO, wait_ring);
+  host.read64(RSY_DD_REG_WAIT_OUT_LO, wait_out);
+  $display("%0s: %0d busy cycles, %0d waiting for a row, %0d waiting for the output", name, busy,
+           wait_ring, wait_out);
   $display("THROUGHPUT %0s %0s %0.3f samples per cycle, %0.3f of 2R (target %0.2f), %0d cycles",
            name, build_name, rate, rate / (2 * ROWS), target, span);
   require(rate >= target * 2 * ROWS, $sformatf("%0.3f samples per cycle is below %0.2f x 2R",
