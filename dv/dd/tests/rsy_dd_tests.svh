@@ -243,6 +243,19 @@ task automatic test_shapes();
   finish_jobs();
 endtask
 
+// the levels above those of shapes, each at the smallest C that holds it
+task automatic test_levels();
+  rsy_dd_job jobs[$];
+  busy_memory();
+  start_engine(4);
+  for (int unsigned k = 1; k <= LOG2R; k++)
+  for (int unsigned s = C_MIN + 3 - k; s + k <= C_MAX; s++)
+  jobs.push_back(random_job($sformatf("s %0d k %0d", s, k),
+                            shape(s + k, s, k, BEAT_SAMPLES, 1, rnd.range(0, k))));
+  post_all(jobs);
+  finish_jobs();
+endtask
+
 // C up to the build's largest, at the smallest T_out
 task automatic test_channels();
   rsy_dd_job jobs[$];
@@ -687,6 +700,7 @@ task automatic run_tests(string name, output bit handled);
   case (name)
     "shapes": test_shapes();
     "channels": test_channels();
+    "levels": test_levels();
     "widths": test_widths();
     "shifts": test_shifts();
     "saturation": test_saturation();
