@@ -26,9 +26,14 @@ module rsy_dd_fetch_chk #(
   input logic [2:0] fetch_tag_slot,
   input logic [BW-1:0] fetch_tag_word,
   input logic [R-1:0] fetch_stream_valid,
+  input logic fetch_range,
+  input logic fetch_table_error,
   input logic fetch_rows_idle,
   input logic fetch_idle,
-  input logic tag_all_free
+  input logic tag_all_free,
+  input logic halt_q,
+  input logic walk_range_next,
+  input logic tab_error_next
 );
   `include "rsy_dd_params.vh"
 
@@ -146,6 +151,17 @@ module rsy_dd_fetch_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     row_offer |-> !$past(job_stop) || $past(job_start));
 
+  a_no_row_after_halt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    row_offer |-> !$past(halt_q || walk_range_next || tab_error_next));
+
+  a_range_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_range |-> $past(walk_range_next));
+
+  a_table_error_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fetch_table_error |-> $past(tab_error_next));
+
   a_rows_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
     fetch_rows_idle |-> (busy_q == '0) && !(axi_arvalid && (axi_arid < 7'(RSY_DD_RD_TAGS))));
@@ -187,9 +203,14 @@ bind rsy_dd_fetch rsy_dd_fetch_chk #(
   .fetch_tag_slot    (fetch_tag_slot),
   .fetch_tag_word    (fetch_tag_word),
   .fetch_stream_valid(fetch_stream_valid),
+  .fetch_range       (fetch_range),
+  .fetch_table_error (fetch_table_error),
   .fetch_rows_idle   (fetch_rows_idle),
   .fetch_idle        (fetch_idle),
-  .tag_all_free      (tag_all_free)
+  .tag_all_free      (tag_all_free),
+  .halt_q            (halt_q),
+  .walk_range_next   (walk_range_next),
+  .tab_error_next    (tab_error_next)
 );
 
 module rsy_dd_fetch_gen_chk (
@@ -248,12 +269,25 @@ module rsy_dd_fetch_table_chk (
   input logic order_valid,
   input logic order_ready,
   input logic tab_take,
+  input logic req_half_q,
+  input logic run_half_q,
+  input logic flip,
+  input logic job_go,
+  input logic job_next_table,
   input logic tab_rd_valid,
   input logic tab_rd_ready,
   input logic beat_keep
 );
   a_beat_expected :
   assert property (@(posedge clk) disable iff (!rst_n) rtn_table_valid |-> order_valid);
+
+  a_run_take_going :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tab_take && (req_half_q == run_half_q) && !flip |-> job_go);
+
+  a_held_take_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tab_take && (req_half_q != run_half_q) |-> job_next_table || flip);
 
   a_order_room :
   assert property (@(posedge clk) disable iff (!rst_n) tab_take |-> order_ready);
@@ -269,6 +303,11 @@ bind rsy_dd_fetch_table rsy_dd_fetch_table_chk u_table_chk (
   .order_valid    (order_valid),
   .order_ready    (order_ready),
   .tab_take       (tab_take),
+  .req_half_q     (req_half_q),
+  .run_half_q     (run_half_q),
+  .flip           (flip),
+  .job_go         (job_go),
+  .job_next_table (job_next_table),
   .tab_rd_valid   (tab_rd_valid),
   .tab_rd_ready   (tab_rd_ready),
   .beat_keep      (beat_keep)

@@ -115,6 +115,26 @@ module rsy_dd_fetch (
   output wire fetch_rows_idle;
   output wire fetch_idle;
 
+  // Reads stop in the cycle this unit finds a RANGE row or a table error, one
+  // cycle ahead of its own pulse, because job_stop follows that pulse at once
+  // and no read may be first offered while job_stop is high.
+  reg halt_q;
+  wire walk_range_next;
+  wire tab_error_next;
+  wire job_go;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      halt_q <= 1'b0;
+    end else if (job_start) begin
+      halt_q <= tab_error_next;
+    end else if (walk_range_next || tab_error_next) begin
+      halt_q <= 1'b1;
+    end
+  end
+
+  assign job_go = job_active && !job_stop && !halt_q && !walk_range_next && !tab_error_next;
+
   // walker to generators
   wire [R-1:0] walk_reserve;
   wire [R-1:0] walk_write;
@@ -159,43 +179,43 @@ module rsy_dd_fetch (
   wire tag_all_free;
 
   rsy_dd_fetch_walk u_walk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .job_start   (job_start),
-    .job_active  (job_active),
-    .job_invalid (job_invalid),
-    .job_stop    (job_stop),
-    .job_in_base (job_in_base),
-    .job_in_pitch(job_in_pitch),
-    .job_len     (job_len),
-    .job_tout    (job_tout),
-    .job_c       (job_c),
-    .job_s       (job_s),
-    .job_k       (job_k),
-    .job_narrow  (job_narrow),
-    .job_table   (job_table),
-    .gen_room    (gen_room),
-    .tab_rd_ready(tab_rd_ready),
-    .tab_rd_data (tab_rd_data),
-    .tab_rd_valid(tab_rd_valid),
-    .tab_rd_beat (tab_rd_beat),
-    .tab_rd_half (tab_rd_half),
-    .tab_rd_last (tab_rd_last),
-    .walk_reserve(walk_reserve),
-    .walk_write  (walk_write),
-    .walk_beat   (walk_beat),
-    .walk_beats  (walk_beats),
-    .walk_lane   (walk_lane),
-    .walk_range  (fetch_range)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .job_start      (job_start),
+    .job_active     (job_active),
+    .job_invalid    (job_invalid),
+    .job_stop       (job_stop),
+    .job_in_base    (job_in_base),
+    .job_in_pitch   (job_in_pitch),
+    .job_len        (job_len),
+    .job_tout       (job_tout),
+    .job_c          (job_c),
+    .job_s          (job_s),
+    .job_k          (job_k),
+    .job_narrow     (job_narrow),
+    .job_table      (job_table),
+    .gen_room       (gen_room),
+    .tab_rd_ready   (tab_rd_ready),
+    .tab_rd_data    (tab_rd_data),
+    .tab_rd_valid   (tab_rd_valid),
+    .tab_rd_beat    (tab_rd_beat),
+    .tab_rd_half    (tab_rd_half),
+    .tab_rd_last    (tab_rd_last),
+    .walk_reserve   (walk_reserve),
+    .walk_write     (walk_write),
+    .walk_beat      (walk_beat),
+    .walk_beats     (walk_beats),
+    .walk_lane      (walk_lane),
+    .walk_range     (fetch_range),
+    .walk_range_next(walk_range_next)
   );
 
   rsy_dd_fetch_table u_table (
     .clk                (clk),
     .rst_n              (rst_n),
     .job_start          (job_start),
-    .job_active         (job_active),
+    .job_go             (job_go),
     .job_invalid        (job_invalid),
-    .job_stop           (job_stop),
     .job_table          (job_table),
     .job_table_base     (job_table_base),
     .job_c              (job_c),
@@ -218,14 +238,11 @@ module rsy_dd_fetch (
     .tab_req_addr       (tab_req_addr),
     .tab_req_len        (tab_req_len),
     .tab_error          (fetch_table_error),
+    .tab_error_next     (tab_error_next),
     .tab_run_idle       (tab_run_idle),
     .tab_idle           (tab_idle)
   );
 
-  // rows are issued only for a running job that has not stopped
-  wire job_go;
-
-  assign job_go = job_active && !job_stop;
 
   genvar ring;
   generate

@@ -2,9 +2,8 @@ module rsy_dd_fetch_table (
   clk,
   rst_n,
   job_start,
-  job_active,
+  job_go,
   job_invalid,
-  job_stop,
   job_table,
   job_table_base,
   job_c,
@@ -27,6 +26,7 @@ module rsy_dd_fetch_table (
   tab_req_addr,
   tab_req_len,
   tab_error,
+  tab_error_next,
   tab_run_idle,
   tab_idle
 );
@@ -52,9 +52,8 @@ module rsy_dd_fetch_table (
   input wire clk;
   input wire rst_n;
   input wire job_start;
-  input wire job_active;
+  input wire job_go;
   input wire job_invalid;
-  input wire job_stop;
   input wire job_table;
   // tables are 64-byte aligned, and both error responses have bit 1 set
   /* verilator lint_off UNUSEDSIGNAL */
@@ -76,10 +75,11 @@ module rsy_dd_fetch_table (
   output wire tab_rd_ready;
   output wire [SLICE_W-1:0] tab_rd_data;
   input wire tab_take;
-  output reg tab_req_valid;
+  output wire tab_req_valid;
   output reg [AW-1:0] tab_req_addr;
   output reg [BW:0] tab_req_len;
   output reg tab_error;
+  output wire tab_error_next;
   output wire tab_run_idle;
   output wire tab_idle;
 
@@ -89,6 +89,7 @@ module rsy_dd_fetch_table (
   reg run_half_q;
   reg early_q;
   reg arm_q;
+  reg req_valid_q;
   reg req_half_q;
   reg sel_half_q;
 
@@ -166,7 +167,7 @@ module rsy_dd_fetch_table (
       if (job_start) begin
         cfg_q <= 1'b0;
       end else if (start_q) begin
-        cfg_q   <= job_active && !job_invalid && job_table;
+        cfg_q   <= job_go && !job_invalid && job_table;
         total_q <= table_beats(job_c);
       end
     end
@@ -200,7 +201,7 @@ module rsy_dd_fetch_table (
 
   assign next_total = table_beats(job_next_c);
   assign early_len = burst_len(next_total, job_next_table_base[RSY_DD_BLOCK_SHIFT-1:BEAT_SHIFT]);
-  assign early_fire = !tab_req_valid && order_ready && arm_q && job_next_table && !job_start &&
+  assign early_fire = !req_valid_q && order_ready && arm_q && job_next_table && !job_start &&
       !job_next_discard && !early_q && (outstanding_all[held*4+:4] == 4'd0);
 
   // next burst of the running job's table, with room kept for all of it
@@ -215,31 +216,32 @@ module rsy_dd_fetch_table (
   assign run_len = burst_len(run_left, run_word);
   assign run_room = {1'b0, issued_run - released_run} + {{(CNT_W - BW) {1'b0}}, run_len};
   assign run_beat = job_table_base[AW-1:BEAT_SHIFT] + {{(BA_W - CNT_W) {1'b0}}, issued_run};
-  assign run_fire = !tab_req_valid && order_ready && !early_fire && cfg_q && job_active &&
-      !job_stop && !bad_all[run] && (issued_run != total_q) &&
+  assign run_fire = !req_valid_q && order_ready && !early_fire && cfg_q && job_go &&
+      !bad_all[run] && (issued_run != total_q) &&
       (run_room <= HALF_BEATS[CNT_W:0]);
 
-  // a request not yet offered is withdrawn when its job stops or is discarded
-  assign cancel = tab_req_valid && !tab_take &&
-      (((req_half_q == run) && !flip && (job_stop || !job_active)) ||
-       ((req_half_q == held) && job_next_discard));
+  // a request not yet offered is withdrawn once its job stops or its descriptor is no longer held
+  assign cancel = req_valid_q &&
+      (((req_half_q == run) && !flip && !job_go) ||
+       ((req_half_q == held) && !flip && !job_next_table));
+  assign tab_req_valid = req_valid_q && !cancel;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tab_req_valid <= 1'b0;
+      req_valid_q   <= 1'b0;
       tab_req_addr  <= {AW{1'b0}};
       tab_req_len   <= {(BW + 1) {1'b0}};
       req_half_q    <= 1'b0;
     end else begin
       if (tab_take || cancel) begin
-        tab_req_valid <= 1'b0;
+        req_valid_q <= 1'b0;
       end else if (early_fire) begin
-        tab_req_valid <= 1'b1;
+        req_valid_q <= 1'b1;
         tab_req_addr  <= job_next_table_base;
         tab_req_len   <= early_len;
         req_half_q    <= held;
       end else if (run_fire) begin
-        tab_req_valid <= 1'b1;
+        req_valid_q <= 1'b1;
         tab_req_addr  <= {run_beat, {BEAT_SHIFT{1'b0}}};
         tab_req_len   <= run_len;
         req_half_q    <= run;
@@ -347,12 +349,14 @@ module rsy_dd_fetch_table (
   endgenerate
 
   // error beats: at once for the running job, after its start for the held one
+  assign tab_error_next = (beat_error && (beat_half == run) && !flip) ||
+      (flip && (bad_all[held] || (beat_error && (beat_half == held))));
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tab_error <= 1'b0;
     end else begin
-      tab_error <= (beat_error && (beat_half == run) && !flip) ||
-          (flip && (bad_all[held] || (beat_error && (beat_half == held))));
+      tab_error <= tab_error_next;
     end
   end
 
@@ -395,7 +399,7 @@ module rsy_dd_fetch_table (
   assign tab_rd_data = ram_rdata[sel_half_q*SLICE_W+:SLICE_W];
 
   assign tab_run_idle = (outstanding_all[run*4+:4] == 4'd0) &&
-      !(tab_req_valid && (req_half_q == run));
-  assign tab_idle = (outstanding_all == 8'd0) && !tab_req_valid;
+      !(req_valid_q && (req_half_q == run));
+  assign tab_idle = (outstanding_all == 8'd0) && !req_valid_q;
 
 endmodule

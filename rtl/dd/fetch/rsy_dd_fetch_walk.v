@@ -26,7 +26,8 @@ module rsy_dd_fetch_walk (
   walk_beat,
   walk_beats,
   walk_lane,
-  walk_range
+  walk_range,
+  walk_range_next
 );
   `include "rsy_dd_params.vh"
 
@@ -82,6 +83,7 @@ module rsy_dd_fetch_walk (
   output wire [NB_W-1:0] walk_beats;
   output wire [LW-1:0] walk_lane;
   output reg walk_range;
+  output wire walk_range_next;
 
   // job constants, loaded over the two cycles after the start
   reg start_q;
@@ -200,6 +202,7 @@ module rsy_dd_fetch_walk (
   endgenerate
 
   assign range_fail = |too_far;
+  assign walk_range_next = run_q && !job_stop && (slice_state_q == SL_CHECK) && range_fail;
   assign slice_go = (slice_state_q == SL_READY);
 
   // one row a cycle, and a super-group only once every generator has room for it
@@ -236,7 +239,7 @@ module rsy_dd_fetch_walk (
             slice_state_q <= SL_CHECK;
           end
           SL_CHECK: begin
-            if (run_q && !job_stop && range_fail) begin
+            if (walk_range_next) begin
               walk_range <= 1'b1;
               run_q <= 1'b0;
             end
