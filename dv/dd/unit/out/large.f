@@ -1,0 +1,2 @@
++define+RSY_LARGE
+-f dv/dd/unit/out/files.f

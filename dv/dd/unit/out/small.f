@@ -1,0 +1,2 @@
++define+RSY_SMALL
+-f dv/dd/unit/out/files.f

@@ -1,0 +1,340 @@
+module rsy_dd_out_sched (
+  clk,
+  rst_n,
+  job_start,
+  job_invalid,
+  job_stop,
+  job_out_base,
+  job_out_pitch,
+  job_tout,
+  job_c,
+  job_desc_addr,
+  burst_count,
+  aw_room,
+  wcmd_ready,
+  rec_start,
+  axi_awvalid,
+  axi_awready,
+  axi_awid,
+  axi_awaddr,
+  axi_awlen,
+  axi_awsize,
+  axi_awburst,
+  setup_valid,
+  setup_row,
+  setup_pos,
+  cfg_run,
+  cfg_nbeats,
+  cfg_row_step,
+  issue,
+  wcmd_row,
+  wcmd_pos,
+  wcmd_last_beat,
+  all_issued
+);
+  `include "rsy_dd_params.vh"
+
+  localparam R = RSY_DD_R;
+  localparam ROW_W = RSY_DD_ROW_W;
+  localparam LOG2R = RSY_DD_LOG2R;
+  localparam AW = RSY_DD_AXI_AW;
+  localparam IDW = RSY_DD_AXI_IDW;
+  localparam BB = RSY_DD_BURST_BEATS;
+  localparam BW = RSY_DD_BURST_W;
+  localparam LEN_W = RSY_DD_BURST_W + 1;
+  localparam POS_W = RSY_DD_BURST_W + 1;
+  localparam BEAT_SHIFT = RSY_DD_LOG2_BEAT_S16 + 1;
+  localparam BA_W = AW - BEAT_SHIFT;
+  localparam PB_W = RSY_DD_PITCH_W - BEAT_SHIFT;
+  localparam NB_W = RSY_DD_LEN_W - RSY_DD_LOG2_BEAT_S16;
+  localparam CNT_W = 6;
+  localparam ROWS_W = 16;
+  localparam [LEN_W-1:0] BLOCK_BEATS = BB;
+  localparam [ROW_W-1:0] LAST_ROW = {ROW_W{1'b1}};
+  localparam [7:0] RECORD_LEN = RSY_DD_DESC_BEATS - 1;
+
+  input wire clk;
+  input wire rst_n;
+  input wire job_start;
+  input wire job_invalid;
+  input wire job_stop;
+  input wire [AW-1:0] job_out_base;
+  input wire [RSY_DD_PITCH_W-1:0] job_out_pitch;
+  input wire [RSY_DD_LEN_W-1:0] job_tout;
+  input wire [3:0] job_c;
+  input wire [AW-1:0] job_desc_addr;
+  input wire [R*CNT_W-1:0] burst_count;
+  input wire aw_room;
+  input wire wcmd_ready;
+  input wire rec_start;
+  output reg axi_awvalid;
+  input wire axi_awready;
+  output wire [IDW-1:0] axi_awid;
+  output reg [AW-1:0] axi_awaddr;
+  output reg [7:0] axi_awlen;
+  output wire [2:0] axi_awsize;
+  output wire [1:0] axi_awburst;
+  output wire setup_valid;
+  output wire [ROW_W-1:0] setup_row;
+  output wire [POS_W-1:0] setup_pos;
+  output reg cfg_run;
+  output reg [NB_W-1:0] cfg_nbeats;
+  output wire [POS_W-1:0] cfg_row_step;
+  output wire issue;
+  output wire [ROW_W-1:0] wcmd_row;
+  output wire [POS_W-1:0] wcmd_pos;
+  output wire [BW-1:0] wcmd_last_beat;
+  output wire all_issued;
+
+  // job set-up
+  reg start_q;
+  reg setup_busy_q;
+  reg setup_last_q;
+  reg [ROW_W-1:0] setup_row_q;
+  reg [BA_W-1:0] setup_addr_q;
+  reg [PB_W-1:0] pitch_q;
+  reg [BA_W-1:0] row_step_q;
+  reg [ROWS_W-1:0] rows_total_q;
+  reg [ROWS_W-1:0] rows_issued_q;
+
+  // next burst of every row
+  reg [R*BA_W-1:0] next_addr_q;
+  reg [R*BA_W-1:0] row_addr_q;
+  reg [R*NB_W-1:0] left_q;
+  reg [R*LEN_W-1:0] len_q;
+  reg [R-1:0] last_q;
+  reg [R*CNT_W-1:0] issued_q;
+  reg [ROW_W-1:0] pointer_q;
+  reg [R-1:0] pending1_q;
+  reg [R-1:0] pending2_q;
+
+  // row state update, two stages
+  reg u1_valid_q;
+  reg [ROW_W-1:0] u1_row_q;
+  reg [BA_W-1:0] u1_next_q;
+  reg [BA_W-1:0] u1_row_addr_q;
+  reg [NB_W-1:0] u1_left_q;
+  reg [LEN_W-1:0] u1_len_q;
+  reg u1_last_q;
+  reg u2_valid_q;
+  reg [ROW_W-1:0] u2_row_q;
+  reg [BA_W-1:0] u2_next_q;
+  reg [BA_W-1:0] u2_row_addr_q;
+  reg [NB_W-1:0] u2_left_q;
+
+  reg [R-1:0] ready;
+  reg [ROW_W-1:0] pick;
+  reg [ROW_W-1:0] pick_low;
+  reg pick_high;
+
+  wire go;
+  wire [BA_W-1:0] pick_next;
+  wire [BA_W-1:0] pick_row_addr;
+  wire [NB_W-1:0] pick_left;
+  wire [LEN_W-1:0] pick_len;
+  wire pick_last;
+  wire [BA_W-1:0] u1_next;
+  wire [BA_W-1:0] u1_row_addr;
+  wire [NB_W-1:0] u1_left;
+  wire [LEN_W-1:0] u2_room;
+  wire u2_fits;
+  wire [LEN_W-1:0] u2_len;
+
+  integer row;
+
+  assign axi_awid = RSY_DD_WRITE_ID;
+  assign axi_awsize = RSY_DD_AXI_SIZE;
+  assign axi_awburst = RSY_DD_BURST_INCR;
+
+  assign setup_valid = setup_busy_q;
+  assign setup_row = setup_row_q;
+  assign setup_pos = setup_addr_q[POS_W-1:0];
+  assign cfg_row_step = row_step_q[POS_W-1:0];
+  assign all_issued = cfg_run && (rows_issued_q == rows_total_q);
+
+  // rows whose next burst is whole in the buffer
+  always @(*) begin
+    for (row = 0; row < R; row = row + 1) begin
+      ready[row] = cfg_run && !pending1_q[row] && !pending2_q[row] &&
+          (burst_count[row*CNT_W+:CNT_W] != issued_q[row*CNT_W+:CNT_W]);
+    end
+  end
+
+  // round robin from the row after the last one issued
+  always @(*) begin
+    pick_low  = {ROW_W{1'b0}};
+    pick      = {ROW_W{1'b0}};
+    pick_high = 1'b0;
+    for (row = R - 1; row >= 0; row = row - 1) begin
+      if (ready[row]) begin
+        pick_low = row[ROW_W-1:0];
+      end
+      if (ready[row] && (row[ROW_W-1:0] >= pointer_q)) begin
+        pick = row[ROW_W-1:0];
+        pick_high = 1'b1;
+      end
+    end
+    if (!pick_high) begin
+      pick = pick_low;
+    end
+  end
+
+  assign go = (|ready) && !job_start && !job_stop && !job_invalid && !all_issued && aw_room &&
+      wcmd_ready && (!axi_awvalid || axi_awready);
+  assign issue = go;
+
+  assign pick_next = next_addr_q[pick*BA_W+:BA_W];
+  assign pick_row_addr = row_addr_q[pick*BA_W+:BA_W];
+  assign pick_left = left_q[pick*NB_W+:NB_W];
+  assign pick_len = len_q[pick*LEN_W+:LEN_W];
+  assign pick_last = last_q[pick];
+
+  assign wcmd_row = pick;
+  assign wcmd_pos = pick_next[POS_W-1:0];
+  assign wcmd_last_beat = pick_len[BW-1:0] - 1'b1;
+
+  // address channel
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      axi_awvalid <= 1'b0;
+      axi_awaddr  <= {AW{1'b0}};
+      axi_awlen   <= 8'd0;
+    end else if (go) begin
+      axi_awvalid <= 1'b1;
+      axi_awaddr  <= {pick_next, {BEAT_SHIFT{1'b0}}};
+      axi_awlen   <= {{(8 - LEN_W) {1'b0}}, pick_len - 1'b1};
+    end else if (rec_start) begin
+      axi_awvalid <= 1'b1;
+      axi_awaddr  <= job_desc_addr;
+      axi_awlen   <= RECORD_LEN;
+    end else if (axi_awready) begin
+      axi_awvalid <= 1'b0;
+    end
+  end
+
+  // set-up walks the R rows of super-group 0, one a cycle
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_q <= 1'b0;
+      setup_busy_q <= 1'b0;
+      setup_last_q <= 1'b0;
+      setup_row_q <= {ROW_W{1'b0}};
+      setup_addr_q <= {BA_W{1'b0}};
+      pitch_q <= {PB_W{1'b0}};
+      row_step_q <= {BA_W{1'b0}};
+      rows_total_q <= {ROWS_W{1'b0}};
+      cfg_nbeats <= {NB_W{1'b0}};
+      cfg_run <= 1'b0;
+    end else begin
+      start_q <= job_start;
+      setup_last_q <= setup_busy_q && (setup_row_q == LAST_ROW);
+      if (job_start) begin
+        setup_busy_q <= 1'b0;
+        cfg_run <= 1'b0;
+      end else if (start_q) begin
+        setup_busy_q <= 1'b1;
+        setup_row_q <= {ROW_W{1'b0}};
+        setup_addr_q <= job_out_base[AW-1:BEAT_SHIFT];
+        pitch_q <= job_out_pitch[RSY_DD_PITCH_W-1:BEAT_SHIFT];
+        row_step_q <= {
+          {(BA_W - PB_W - LOG2R) {1'b0}}, job_out_pitch[RSY_DD_PITCH_W-1:BEAT_SHIFT], {LOG2R{1'b0}}
+        };
+        rows_total_q <= {{(ROWS_W - 1) {1'b0}}, 1'b1} << job_c;
+        cfg_nbeats <= job_tout[RSY_DD_LEN_W-1:RSY_DD_LOG2_BEAT_S16];
+      end else if (setup_busy_q) begin
+        setup_row_q  <= setup_row_q + 1'b1;
+        setup_addr_q <= setup_addr_q + {{(BA_W - PB_W) {1'b0}}, pitch_q};
+        if (setup_row_q == LAST_ROW) begin
+          setup_busy_q <= 1'b0;
+        end
+      end else if (setup_last_q) begin
+        cfg_run <= 1'b1;
+      end
+    end
+  end
+
+  // issue bookkeeping
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issued_q <= {(R * CNT_W) {1'b0}};
+      pointer_q <= {ROW_W{1'b0}};
+      pending1_q <= {R{1'b0}};
+      pending2_q <= {R{1'b0}};
+      rows_issued_q <= {ROWS_W{1'b0}};
+      u1_valid_q <= 1'b0;
+    end else if (job_start) begin
+      issued_q <= {(R * CNT_W) {1'b0}};
+      pointer_q <= {ROW_W{1'b0}};
+      pending1_q <= {R{1'b0}};
+      pending2_q <= {R{1'b0}};
+      rows_issued_q <= {ROWS_W{1'b0}};
+      u1_valid_q <= 1'b0;
+    end else begin
+      pending1_q <= {R{1'b0}};
+      pending2_q <= pending1_q;
+      u1_valid_q <= go;
+      if (go) begin
+        issued_q[pick*CNT_W+:CNT_W] <= issued_q[pick*CNT_W+:CNT_W] + 1'b1;
+        pointer_q <= pick + 1'b1;
+        pending1_q[pick] <= 1'b1;
+        if (pick_last) begin
+          rows_issued_q <= rows_issued_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  // stage 1: step past the burst, or to the row R rows on at a row's end
+  always @(posedge clk) begin
+    if (go) begin
+      u1_row_q <= pick;
+      u1_next_q <= pick_next;
+      u1_row_addr_q <= pick_row_addr;
+      u1_left_q <= pick_left;
+      u1_len_q <= pick_len;
+      u1_last_q <= pick_last;
+    end
+  end
+
+  assign u1_row_addr = u1_last_q ? u1_row_addr_q + row_step_q : u1_row_addr_q;
+  assign u1_next = u1_last_q ? u1_row_addr : u1_next_q + {{(BA_W - LEN_W) {1'b0}}, u1_len_q};
+  assign u1_left = u1_last_q ? cfg_nbeats : u1_left_q - {{(NB_W - LEN_W) {1'b0}}, u1_len_q};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      u2_valid_q <= 1'b0;
+    end else begin
+      u2_valid_q <= (u1_valid_q && !job_start) || (setup_busy_q && !job_start);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (setup_busy_q) begin
+      u2_row_q <= setup_row_q;
+      u2_next_q <= setup_addr_q;
+      u2_row_addr_q <= setup_addr_q;
+      u2_left_q <= cfg_nbeats;
+    end else if (u1_valid_q) begin
+      u2_row_q <= u1_row_q;
+      u2_next_q <= u1_next;
+      u2_row_addr_q <= u1_row_addr;
+      u2_left_q <= u1_left;
+    end
+  end
+
+  // stage 2: length of the row's next burst, cut at the block end
+  assign u2_room = BLOCK_BEATS - {1'b0, u2_next_q[BW-1:0]};
+  assign u2_fits = (u2_left_q <= {{(NB_W - LEN_W) {1'b0}}, u2_room});
+  assign u2_len  = u2_fits ? u2_left_q[LEN_W-1:0] : u2_room;
+
+  always @(posedge clk) begin
+    if (u2_valid_q) begin
+      next_addr_q[u2_row_q*BA_W+:BA_W] <= u2_next_q;
+      row_addr_q[u2_row_q*BA_W+:BA_W] <= u2_row_addr_q;
+      left_q[u2_row_q*NB_W+:NB_W] <= u2_left_q;
+      len_q[u2_row_q*LEN_W+:LEN_W] <= u2_len;
+      last_q[u2_row_q] <= u2_fits;
+    end
+  end
+
+endmodule
