@@ -95,6 +95,7 @@ package rsy_dd_tb_pkg;
     bit [1:0] out_resps[$];
     longint unsigned out_beats = 0;
     longint unsigned out_beats_answered = 0;
+    int unsigned out_answers = 0;
     bit output_b_seen = 0;
     longint unsigned last_output_b;
     bit record_offered = 0;
@@ -167,10 +168,12 @@ package rsy_dd_tb_pkg;
     longint unsigned table_bursts = 0;
     longint unsigned row_bursts = 0;
     longint unsigned out_w_beats = 0;
+    int unsigned rows_open = 0;
     bit check_data = 1;
     int unsigned verbose = 0;
 
     function void forget();
+      rows_open = 0;
       open_writes.delete();
       answered.delete();
       early_beats.delete();
@@ -204,6 +207,7 @@ package rsy_dd_tb_pkg;
       if (id < RSY_DD_RD_TAGS) begin
         rsy_dd_job job = current("row read");
         row_bursts++;
+        rows_open++;
         if (job == null) return;
         if (job.model.rule != 0)
           fail($sformatf("%0s: row read 0x%0h of an invalid descriptor", job.name, address));
@@ -231,12 +235,23 @@ package rsy_dd_tb_pkg;
       end
     endfunction
 
+    // the record follows the B of every output burst and the last beat of every row read
     function void on_aw_offer(longint unsigned cycle, longint unsigned address);
       aw_offers++;
       if (order.size() > 0 && address == order[0].slot && !order[0].record_offered) begin
         order[0].record_offered = 1;
         order[0].record_offer = cycle;
+        if (order[0].out_answers != order[0].out_bursts.size())
+          fail($sformatf("%0s: completion record offered with %0d of %0d output bursts answered",
+                         order[0].name, order[0].out_answers, order[0].out_bursts.size()));
+        if (rows_open != 0)
+          fail($sformatf("%0s: completion record offered with %0d row reads outstanding",
+                         order[0].name, rows_open));
       end
+    endfunction
+
+    function void on_r(bit [6:0] id, bit last);
+      if (id < RSY_DD_RD_TAGS && last) rows_open--;
     endfunction
 
     function void on_aw(longint unsigned cycle, longint unsigned address, int unsigned beats);
@@ -323,6 +338,7 @@ package rsy_dd_tb_pkg;
         if (order.size() > 0 && order[0] == write.job) void'(order.pop_front());
       end else begin
         write.job.out_resps.push_back(resp);
+        write.job.out_answers++;
         write.job.output_b_seen = 1;
         write.job.last_output_b = cycle;
         if (resp == RSY_DD_RESP_OKAY) write.job.out_beats_answered += write.beats;
