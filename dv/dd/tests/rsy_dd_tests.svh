@@ -452,6 +452,30 @@ task automatic test_tables();
               "model finds RANGE in super-group %0d, placed in %0d", jobs[$].model.range_group,
               bad_group));
   end
+
+  // tables of several 512-byte blocks, starting inside a block
+  for (int unsigned variant = 0; variant < 2; variant++) begin
+    int unsigned c = (C_MAX < 10) ? C_MAX : 10;
+    int unsigned k = rnd.range(1, LOG2R);
+    rsy_dd_desc_t desc = shape(c, 0, k, BEAT_SAMPLES, variant, 1);
+    int unsigned room = 64;
+    int unsigned rows[][];
+    int unsigned entries[];
+    int unsigned bad_group = rnd.range((1 << c) / ROWS / 2, (1 << c) / ROWS - 1);
+    desc.len += room;
+    desc.in_pitch = (longint'(desc.len) * (desc.narrow ? 1 : 2) + 63) / 64 * 64;
+    desc.use_table = 1;
+    desc.table_base = host.allocate(2 * (1 << c) + 512, 512, 64 * rnd.range(1, 7));
+    entries = new[1 << c];
+    foreach (entries[r]) entries[r] = rnd.percent(10) ? room : rnd.range(0, room);
+    if (variant == 1) entries[bad_group*ROWS+rnd.range(0, ROWS-1)] = room + 1;
+    random_rows(1 << c, desc.len, 0, desc.narrow ? 255 : 65535, rows);
+    jobs.push_back(place($sformatf("k %0d long table %0s", k, variant == 0 ? "fits" :
+                                   $sformatf("past the row in super-group %0d", bad_group)),
+                         desc, rows, entries));
+    if (variant == 1)
+      require(jobs[$].model.range_group == int'(bad_group), "long table RANGE misplaced");
+  end
   post_all(jobs);
   finish_jobs();
 endtask
