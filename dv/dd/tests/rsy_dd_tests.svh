@@ -227,7 +227,7 @@ endfunction
 
 // tests
 
-// every k and s at C from R to 2^(log2 R + 2), then the largest C at a few shapes
+// every k and s at C = R, 2R and 4R
 task automatic test_shapes();
   rsy_dd_job jobs[$];
   busy_memory();
