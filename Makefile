@@ -9,8 +9,15 @@ include dv/unit/pref/pref.mk
 include dv/regress/regress.mk
 include dv/gate/gate.mk
 include dv/dd/dd.mk
+include dv/dd/unit/job/job.mk
+include dv/dd/unit/fetch/fetch.mk
+include dv/dd/unit/rtn/rtn.mk
+include dv/dd/unit/tree/tree.mk
+include dv/dd/unit/out/out.mk
+include dv/dd/unit/regs/regs.mk
 
 UNIT_SUITES := sched datapath cand pref
+DD_UNIT_SUITES := dd-job dd-fetch dd-rtn dd-tree dd-out dd-regs
 
 SHELL := bash
 .SHELLFLAGS := -euo pipefail -c
@@ -53,11 +60,13 @@ FORMAL_TIMEOUT ?= 1800
 .PHONY: help lint test test-top elab synth synth-small coverage formal mutants regs-sv tool-check clean
 
 help:
-	@echo "make lint         Verilator -Wall and slang on both builds"
-	@echo "make test         every line of $(TEST_LIST) in the simulator (JOBS=$(JOBS))"
+	@echo "make lint         Verilator -Wall and slang on both builds of both blocks"
+	@echo "make test         unit benches and every line of $(TEST_LIST) in the simulator (JOBS=$(JOBS)),"
+	@echo "                  then the dedispersion engine's unit benches and $(DD_TEST_LIST)"
 	@echo "make elab         synthesis read of both builds: no latch, loop, undriven or multiply driven net"
 	@echo "make synth        large build through synthesis at 2222 ps on ASAP7"
 	@echo "make synth-small  small build through synthesis"
+	@echo "                  BLOCK=dd on either takes the dedispersion engine instead"
 	@echo "make pnr          one build laid out at both corners (BUILD=small or large), then pnr-report"
 	@echo "make pnr-report   routed nets, DRC, setup and hold WNS and TNS per corner, area and cells of a layout"
 	@echo "make coverage     every test list in Verilator: line and branch coverage ($(COVERAGE_TARGET)% target)"
@@ -88,6 +97,13 @@ lint: tool-check
 	  echo "lint $$build: sw/rsy_regs.h"; \
 	  $(CC) -std=c11 -Wall -Wextra -pedantic -Werror -fsyntax-only \
 	    -DRSY_$$(echo $$build | tr a-z A-Z) -x c sw/rsy_regs.h || failed=1; \
+	  echo "lint dedispersion $$build: Verilator"; \
+	  $(VERILATOR_LINT) -f rtl/rsy_dd_$$build.f -f $(MACRO_LIST) --top-module rsy_dd_top || failed=1; \
+	  echo "lint dedispersion $$build: slang"; \
+	  $(SLANG_LINT) -f rtl/rsy_dd_$$build.f -f $(MACRO_LIST) --top rsy_dd_top -q || failed=1; \
+	  echo "lint dedispersion $$build: sw/rsy_dd_regs.h"; \
+	  $(CC) -std=c11 -Wall -Wextra -pedantic -Werror -fsyntax-only \
+	    -DRSY_DD_$$(echo $$build | tr a-z A-Z) -x c sw/rsy_dd_regs.h || failed=1; \
 	done; \
 	if [ $$failed -ne 0 ]; then echo "lint: findings above" >&2; exit 1; fi; \
 	echo "lint: clean"
@@ -99,6 +115,10 @@ test: tool-check regs-sv
 	  $(MAKE) --no-print-directory test-$$suite || status=1; \
 	done; \
 	$(MAKE) --no-print-directory test-top || status=1; \
+	for suite in $(DD_UNIT_SUITES); do \
+	  $(MAKE) --no-print-directory test-$$suite || status=1; \
+	done; \
+	$(MAKE) --no-print-directory test-dd || status=1; \
 	$(PYTHON) dv/scripts/test_summary.py $(BUILD_DIR)/test/*.json || status=1; \
 	exit $$status
 
@@ -113,14 +133,24 @@ elab: tool-check
 	@failed=0; \
 	for build in $(BUILDS); do \
 	  $(ELAB) $(BUILD_DIR)/elab/$$build.log rtl/rsy_$$build.f $(MACRO_LIST) || failed=1; \
+	  $(ELAB_DD) $(BUILD_DIR)/elab/dd_$$build.log rtl/rsy_dd_$$build.f $(MACRO_LIST) || failed=1; \
 	done; \
 	exit $$failed
 
+# BLOCK=dd takes the dedispersion engine through synthesis instead
+ifeq ($(BLOCK),dd)
+synth: tool-check
+	$(SYNTH_DD) $(BUILD_DIR)/synth-dd rtl/rsy_dd_large.f syn/constraints.sdc $(SYNTH_THREADS) $(SYNTH_LIBS)
+
+synth-small: tool-check
+	$(SYNTH_DD) $(BUILD_DIR)/synth-dd-small rtl/rsy_dd_small.f syn/constraints.sdc $(SYNTH_THREADS) $(SYNTH_LIBS)
+else
 synth: tool-check
 	$(SYNTH) $(BUILD_DIR)/synth $(call DESIGN_LIST,large) syn/constraints.sdc $(SYNTH_THREADS) $(SYNTH_LIBS)
 
 synth-small: tool-check
 	$(SYNTH) $(BUILD_DIR)/synth-small $(call DESIGN_LIST,small) syn/constraints.sdc $(SYNTH_THREADS) $(SYNTH_LIBS)
+endif
 
 coverage: tool-check regs-sv
 	rm -rf $(BUILD_DIR)/coverage

@@ -349,9 +349,13 @@ The completion record is written over the job's own descriptor slot.
 
 Where several apply, the status is the first of ABORTED, READ_ERROR, RANGE,
 WRITE_ERROR in that order. A job's start is the cycle in which it becomes the
-running job (see Jobs). Its cycle count is at least the number of cycles from
-its first row read's AR to its completion AW and at most that number plus 40.
-Word 3 of an invalid job is at most 40.
+running job (see Jobs), which comes after the previous completion's B and
+after the last beat of its own descriptor read, and at most 40 cycles after
+the later of the two while ENABLE is set. A job's cycle count is therefore at
+least the number of cycles from its first row read's AR to its completion AW,
+and at most the number of cycles from the later of those two events to its
+completion AW. A table job can start before its first table burst has
+returned, so its count also holds that wait.
 
 The math
 ========
