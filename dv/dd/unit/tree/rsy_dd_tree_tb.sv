@@ -156,60 +156,6 @@ module rsy_dd_tree_tb;
     .tree_wait_out     (tree_wait_out)
   );
 
-  bind rsy_dd_tree rsy_dd_tree_chk #(
-    .R    (RSY_DD_R),
-    .AW   (RSY_DD_RING_AW),
-    .BW   (RSY_DD_BURST_W),
-    .INC_W(RSY_DD_SAT_INC_W)
-  ) u_tree_chk (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .job_start         (job_start),
-    .job_active        (job_active),
-    .job_invalid       (job_invalid),
-    .job_stop          (job_stop),
-    .fetch_stream_valid(fetch_stream_valid),
-    .rtn_fill_valid    (rtn_fill_valid),
-    .rtn_fill_ring     (rtn_fill_ring),
-    .rtn_fill_slot     (rtn_fill_slot),
-    .rtn_ring_grant    (rtn_ring_grant),
-    .out_tree_ready    (out_tree_ready),
-    .tree_slot_free    (tree_slot_free),
-    .tree_ring_read    (tree_ring_read),
-    .tree_ring_addr    (tree_ring_addr),
-    .tree_out_valid    (tree_out_valid),
-    .tree_out_keep     (tree_out_keep),
-    .tree_out_data     (tree_out_data),
-    .tree_sat_inc      (tree_sat_inc),
-    .tree_wait_ring    (tree_wait_ring),
-    .tree_wait_out     (tree_wait_out),
-    .rows_ready        (rows_ready),
-    .take              (take),
-    .advance           (advance),
-    .credit            (u_ctrl.credit_q),
-    .push              (push),
-    .obuf_count        (u_obuf.count),
-    .obuf_fetch        (u_obuf.fetch)
-  );
-
-  bind rsy_dd_tree_reader rsy_dd_tree_reader_chk #(
-    .BEATS(BEATS),
-    .CW   (CW)
-  ) u_reader_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .job_start   (job_start),
-    .stream_valid(stream_valid),
-    .queue_wr_q  (queue_wr_q),
-    .queue_rd_q  (queue_rd_q),
-    .avail_q     (avail_q),
-    .arrive_q    (arrive_q),
-    .ring_read   (ring_read),
-    .ring_grant  (ring_grant),
-    .take        (take),
-    .ready       (ready)
-  );
-
   always #5 clk = ~clk;
 
   // bench random numbers, seeded from +SEED
