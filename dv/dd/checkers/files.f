@@ -5,3 +5,4 @@ dv/dd/checkers/rsy_dd_job_chk.sv
 dv/dd/checkers/rsy_dd_fetch_chk.sv
 dv/dd/checkers/rsy_dd_rtn_chk.sv
 dv/dd/checkers/rsy_dd_tree_chk.sv
+dv/dd/checkers/rsy_dd_out_chk.sv
