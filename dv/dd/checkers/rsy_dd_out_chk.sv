@@ -54,17 +54,11 @@ module rsy_dd_out_chk (
 
   a_aw_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    axi_awvalid && !axi_awready |=> axi_awvalid && $stable(
-    axi_awaddr
-  ) && $stable(
-    axi_awlen
-  ));
+    axi_awvalid && !axi_awready |=> axi_awvalid && $stable(axi_awaddr) && $stable(axi_awlen));
 
   a_w_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    axi_wvalid && !axi_wready |=> axi_wvalid && $stable(
-    axi_wlast
-  ));
+    axi_wvalid && !axi_wready |=> axi_wvalid && $stable(axi_wlast));
 
   a_aw_fixed :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -84,6 +78,10 @@ module rsy_dd_out_chk (
   a_no_aw_after_stop :
   assert property (@(posedge clk) disable iff (!rst_n) job_stop |-> !issue);
 
+  a_aw_not_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    axi_awvalid && !aw_hold_q && !out_record_offer |-> !job_stop);
+
   a_record_alone :
   assert property (@(posedge clk) disable iff (!rst_n) !(rec_start && issue));
 
@@ -98,9 +96,8 @@ module rsy_dd_out_chk (
   assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> axi_bready);
 
   a_done_after_b :
-  assert property (@(posedge clk) disable iff (!rst_n) out_done |-> $past(
-    axi_bvalid && axi_bready
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_done |-> $past(axi_bvalid && axi_bready));
 endmodule
 
 module rsy_dd_out_asm_chk #(
@@ -113,6 +110,7 @@ module rsy_dd_out_asm_chk #(
   input logic job_start,
   input logic job_stop,
   input logic cfg_run,
+  input logic round_room,
   input logic out_tree_ready,
   input logic complete,
   input logic [PAIR_W-1:0] fill_count_q,
@@ -153,15 +151,9 @@ module rsy_dd_out_asm_chk #(
 
   // the network waits only for a beat that has nowhere to go
   a_stall_needed :
-  assert property (@(posedge clk) disable iff (!rst_n) !out_tree_ready && $past(
-    cfg_run
-  ) && !$past(
-    job_start
-  ) && !$past(
-    job_stop
-  ) && $past(
-    rst_n
-  ) |-> fill_count_q == '1 && full != '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !out_tree_ready && $past(cfg_run) && !$past(job_start) && !$past(job_stop) && $past(rst_n)
+    |-> fill_count_q == '1 && (full != '0 || !$past(round_room)));
 endmodule
 
 module rsy_dd_out_bank_chk #(
@@ -194,7 +186,7 @@ module rsy_dd_out_w_chk (
   input logic clk,
   input logic rst_n,
   input logic wcmd_valid,
-  input logic wcmd_ready,
+  input logic cmd_in_ready,
   input logic beat_push,
   input logic beat_in_ready,
   input logic rec_push,
@@ -203,7 +195,7 @@ module rsy_dd_out_w_chk (
   input logic axi_wvalid
 );
   a_cmd_room :
-  assert property (@(posedge clk) disable iff (!rst_n) wcmd_valid |-> wcmd_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) wcmd_valid |-> cmd_in_ready);
 
   a_beat_room :
   assert property (@(posedge clk) disable iff (!rst_n) beat_push |-> beat_in_ready);
@@ -213,11 +205,8 @@ module rsy_dd_out_w_chk (
 
   // a burst whose AW is out reaches W two cycles later at the latest
   a_w_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-    cmd_valid, 2
-  ) && $past(
-    rst_n, 2
-  ) |-> axi_wvalid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $past(cmd_valid, 2) && $past(rst_n, 2) |-> axi_wvalid);
 endmodule
 
 module rsy_dd_out_rec_chk #(
@@ -242,6 +231,31 @@ module rsy_dd_out_rec_chk #(
   a_record_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
     rec_start |-> outstanding_q == '0 && !record_busy_q && fetch_rows_idle);
+endmodule
+
+module rsy_dd_out_sched_chk (
+  input logic clk,
+  input logic rst_n,
+  input logic round_push,
+  input logic round_in_ready,
+  input logic rec_start,
+  input logic free,
+  input logic go,
+  input logic commit,
+  input logic drop,
+  input logic job_stop
+);
+  a_round_room :
+  assert property (@(posedge clk) disable iff (!rst_n) round_push |-> round_in_ready);
+
+  a_record_free :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_start |-> free && !go);
+
+  a_commit_running :
+  assert property (@(posedge clk) disable iff (!rst_n) commit |-> !job_stop && !drop);
+
+  a_go_running :
+  assert property (@(posedge clk) disable iff (!rst_n) go |-> !job_stop);
 endmodule
 
 bind rsy_dd_out rsy_dd_out_chk u_out_chk (
@@ -280,6 +294,7 @@ bind rsy_dd_out_asm rsy_dd_out_asm_chk #(
   .job_start     (job_start),
   .job_stop      (job_stop),
   .cfg_run       (cfg_run),
+  .round_room    (round_room),
   .out_tree_ready(out_tree_ready),
   .complete      (complete),
   .fill_count_q  (fill_count_q),
@@ -305,7 +320,7 @@ bind rsy_dd_out_w rsy_dd_out_w_chk u_w_chk (
   .clk          (clk),
   .rst_n        (rst_n),
   .wcmd_valid   (wcmd_valid),
-  .wcmd_ready   (wcmd_ready),
+  .cmd_in_ready (cmd_in_ready),
   .beat_push    (beat_push),
   .beat_in_ready(beat_in_ready),
   .rec_push     (rec_push),
@@ -325,4 +340,17 @@ bind rsy_dd_out_rec rsy_dd_out_rec_chk #(
   .b_fire         (b_fire),
   .rec_start      (rec_start),
   .fetch_rows_idle(fetch_rows_idle)
+);
+
+bind rsy_dd_out_sched rsy_dd_out_sched_chk u_sched_chk (
+  .clk           (clk),
+  .rst_n         (rst_n),
+  .round_push    (round_push),
+  .round_in_ready(round_in_ready),
+  .rec_start     (rec_start),
+  .free          (free),
+  .go            (go),
+  .commit        (commit),
+  .drop          (drop),
+  .job_stop      (job_stop)
 );

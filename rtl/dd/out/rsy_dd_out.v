@@ -108,13 +108,18 @@ module rsy_dd_out (
   wire [R-1:0] hold_end;
   wire [R-1:0] hold_take;
   wire [R*CNT_W-1:0] burst_count;
+  wire round_push;
+  wire [R-1:0] round_mask;
+  wire rounds_empty;
+  wire round_room;
 
   // bursts
   wire issue;
+  wire aw_busy;
   wire [ROW_W-1:0] wcmd_row;
   wire [POS_W-1:0] wcmd_pos;
   wire [BW-1:0] wcmd_last_beat;
-  wire wcmd_ready;
+  wire wcmd_room;
   wire all_issued;
   wire aw_room;
 
@@ -144,6 +149,9 @@ module rsy_dd_out (
     .cfg_run       (cfg_run),
     .cfg_nbeats    (cfg_nbeats),
     .cfg_row_step  (cfg_row_step),
+    .round_room    (round_room),
+    .round_push    (round_push),
+    .round_mask    (round_mask),
     .tree_out_valid(tree_out_valid),
     .tree_out_keep (tree_out_keep),
     .tree_out_data (tree_out_data),
@@ -186,8 +194,12 @@ module rsy_dd_out (
     .job_c         (job_c),
     .job_desc_addr (job_desc_addr),
     .burst_count   (burst_count),
+    .round_push    (round_push),
+    .round_mask    (round_mask),
+    .rounds_empty  (rounds_empty),
+    .round_room    (round_room),
     .aw_room       (aw_room),
-    .wcmd_ready    (wcmd_ready),
+    .wcmd_room     (wcmd_room),
     .rec_start     (rec_start),
     .axi_awvalid   (axi_awvalid),
     .axi_awready   (axi_awready),
@@ -203,6 +215,7 @@ module rsy_dd_out (
     .cfg_nbeats    (cfg_nbeats),
     .cfg_row_step  (cfg_row_step),
     .issue         (issue),
+    .aw_busy       (aw_busy),
     .wcmd_row      (wcmd_row),
     .wcmd_pos      (wcmd_pos),
     .wcmd_last_beat(wcmd_last_beat),
@@ -216,7 +229,7 @@ module rsy_dd_out (
     .wcmd_row      (wcmd_row),
     .wcmd_pos      (wcmd_pos),
     .wcmd_last_beat(wcmd_last_beat),
-    .wcmd_ready    (wcmd_ready),
+    .wcmd_room     (wcmd_room),
     .read          (read),
     .read_row      (read_row),
     .read_pos      (read_pos),
@@ -246,7 +259,9 @@ module rsy_dd_out (
     .tree_sat_count  (tree_sat_count),
     .fetch_rows_idle (fetch_rows_idle),
     .all_issued      (all_issued),
+    .rounds_empty    (rounds_empty),
     .issue           (issue),
+    .aw_busy         (aw_busy),
     .wbeat           (release_valid),
     .axi_bvalid      (axi_bvalid),
     .axi_bready      (axi_bready),

@@ -9,6 +9,9 @@ module rsy_dd_out_asm (
   cfg_run,
   cfg_nbeats,
   cfg_row_step,
+  round_room,
+  round_push,
+  round_mask,
   tree_out_valid,
   tree_out_keep,
   tree_out_data,
@@ -44,6 +47,9 @@ module rsy_dd_out_asm (
   input wire cfg_run;
   input wire [NB_W-1:0] cfg_nbeats;
   input wire [POS_W-1:0] cfg_row_step;
+  input wire round_room;
+  output wire round_push;
+  output wire [R-1:0] round_mask;
   input wire tree_out_valid;
   input wire tree_out_keep;
   input wire [R*PAIR_BITS-1:0] tree_out_data;
@@ -86,6 +92,7 @@ module rsy_dd_out_asm (
   end
 
   assign clear = job_stop || job_start;
+  assign round_push = complete && (|round_mask);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -99,7 +106,7 @@ module rsy_dd_out_asm (
 
       // a beat finishing on the next pair needs room in every row's hold registers
       out_tree_ready <= !job_start && cfg_run &&
-          (job_stop || !((fill_count_d == LAST_PAIR) && (|full_d)));
+          (job_stop || !((fill_count_d == LAST_PAIR) && ((|full_d) || !round_room)));
 
       if (setup_valid) begin
         beats_left_q <= cfg_nbeats - 1'b1;
@@ -138,6 +145,8 @@ module rsy_dd_out_asm (
         end
       end
 
+      assign round_mask[row] = row_last || (pos[BW-1:0] == {BW{1'b1}});
+
       // finished beats wait here for their bank, oldest first
       if (HOLDS == 1) begin : g_single
         assign hold_valid_d[row] = !clear && (complete || (hold_valid[row] && !hold_take[row]));
@@ -147,7 +156,7 @@ module rsy_dd_out_asm (
           if (complete) begin
             hold_data[row*DW+:DW] <= {data, fill_q[row*FILL_W+:FILL_W]};
             hold_pos[row*POS_W+:POS_W] <= pos;
-            hold_end[row] <= row_last || (pos[BW-1:0] == {BW{1'b1}});
+            hold_end[row] <= round_mask[row];
           end
         end
       end else begin : g_double
@@ -167,7 +176,7 @@ module rsy_dd_out_asm (
         assign hold_valid_d[row] = !clear && (count != 2'd0);
         assign full_d[row] = !clear && (count == 2'd2);
         assign beat_data = {data, fill_q[row*FILL_W+:FILL_W]};
-        assign beat_end = row_last || (pos[BW-1:0] == {BW{1'b1}});
+        assign beat_end = round_mask[row];
 
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin

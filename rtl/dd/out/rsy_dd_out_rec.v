@@ -10,7 +10,9 @@ module rsy_dd_out_rec (
   tree_sat_count,
   fetch_rows_idle,
   all_issued,
+  rounds_empty,
   issue,
+  aw_busy,
   wbeat,
   axi_bvalid,
   axi_bready,
@@ -48,7 +50,9 @@ module rsy_dd_out_rec (
   input wire [RSY_DD_CNT_W-1:0] tree_sat_count;
   input wire fetch_rows_idle;
   input wire all_issued;
+  input wire rounds_empty;
   input wire issue;
+  input wire aw_busy;
   input wire wbeat;
   input wire axi_bvalid;
   output reg axi_bready;
@@ -86,11 +90,12 @@ module rsy_dd_out_rec (
 
   assign b_fire = axi_bvalid && axi_bready;
   assign b_output = b_fire && !record_busy_q;
-  assign aw_room = (outstanding_q < OUTSTANDING);
+  // room for the burst loaded now, behind the one committed in this cycle
+  assign aw_room = issue ? (outstanding_q < OUTSTANDING - 1'b1) : (outstanding_q < OUTSTANDING);
 
   // every offered output burst answered, and the job has nothing more to write
   assign rec_start = job_active && !job_start && !record_started_q && fetch_rows_idle &&
-      (outstanding_q == {CW{1'b0}}) && (job_invalid || all_issued || job_stop);
+      rounds_empty && (outstanding_q == {CW{1'b0}}) && (job_invalid || all_issued || job_stop);
 
   always @(*) begin
     outstanding_d = outstanding_q;
@@ -127,7 +132,7 @@ module rsy_dd_out_rec (
       if (b_fire && record_busy_q) begin
         out_done_resp <= axi_bresp;
       end
-      out_writes_idle <= (outstanding_d == {CW{1'b0}}) && !record_busy_d;
+      out_writes_idle <= (outstanding_d == {CW{1'b0}}) && !record_busy_d && !aw_busy;
       out_wbeat <= wbeat;
     end
   end

@@ -10,8 +10,12 @@ module rsy_dd_out_sched (
   job_c,
   job_desc_addr,
   burst_count,
+  round_push,
+  round_mask,
+  rounds_empty,
+  round_room,
   aw_room,
-  wcmd_ready,
+  wcmd_room,
   rec_start,
   axi_awvalid,
   axi_awready,
@@ -27,6 +31,7 @@ module rsy_dd_out_sched (
   cfg_nbeats,
   cfg_row_step,
   issue,
+  aw_busy,
   wcmd_row,
   wcmd_pos,
   wcmd_last_beat,
@@ -49,6 +54,9 @@ module rsy_dd_out_sched (
   localparam NB_W = RSY_DD_LEN_W - RSY_DD_LOG2_BEAT_S16;
   localparam CNT_W = 6;
   localparam ROWS_W = 16;
+  localparam ROUND_DEPTH = 2 * RSY_DD_OBUF_ROW_BEATS;
+  localparam ROUND_AW = POS_W + 1;
+  localparam [ROUND_AW:0] ROUND_ALMOST = ROUND_DEPTH - 1;
   localparam [LEN_W-1:0] BLOCK_BEATS = BB;
   localparam [ROW_W-1:0] LAST_ROW = {ROW_W{1'b1}};
   localparam [7:0] RECORD_LEN = RSY_DD_DESC_BEATS - 1;
@@ -64,10 +72,14 @@ module rsy_dd_out_sched (
   input wire [3:0] job_c;
   input wire [AW-1:0] job_desc_addr;
   input wire [R*CNT_W-1:0] burst_count;
+  input wire round_push;
+  input wire [R-1:0] round_mask;
+  output wire rounds_empty;
+  output wire round_room;
   input wire aw_room;
-  input wire wcmd_ready;
+  input wire wcmd_room;
   input wire rec_start;
-  output reg axi_awvalid;
+  output wire axi_awvalid;
   input wire axi_awready;
   output wire [IDW-1:0] axi_awid;
   output reg [AW-1:0] axi_awaddr;
@@ -81,6 +93,7 @@ module rsy_dd_out_sched (
   output reg [NB_W-1:0] cfg_nbeats;
   output wire [POS_W-1:0] cfg_row_step;
   output wire issue;
+  output wire aw_busy;
   output wire [ROW_W-1:0] wcmd_row;
   output wire [POS_W-1:0] wcmd_pos;
   output wire [BW-1:0] wcmd_last_beat;
@@ -104,38 +117,48 @@ module rsy_dd_out_sched (
   reg [R*LEN_W-1:0] len_q;
   reg [R-1:0] last_q;
   reg [R*CNT_W-1:0] issued_q;
-  reg [ROW_W-1:0] pointer_q;
-  reg [R-1:0] pending1_q;
-  reg [R-1:0] pending2_q;
+  reg [R-1:0] round_done_q;
 
-  // row state update, two stages
-  reg u1_valid_q;
-  reg [ROW_W-1:0] u1_row_q;
-  reg [BA_W-1:0] u1_next_q;
-  reg [BA_W-1:0] u1_row_addr_q;
-  reg [NB_W-1:0] u1_left_q;
-  reg [LEN_W-1:0] u1_len_q;
-  reg u1_last_q;
+  // burst on the address channel, committed in its first offered cycle
+  reg cand_valid_q;
+  reg cand_offered_q;
+  reg cand_record_q;
+  reg [ROW_W-1:0] cand_row_q;
+  reg [BA_W-1:0] cand_next_q;
+  reg [BA_W-1:0] cand_row_addr_q;
+  reg [NB_W-1:0] cand_left_q;
+  reg [LEN_W-1:0] cand_len_q;
+  reg cand_last_q;
   reg u2_valid_q;
   reg [ROW_W-1:0] u2_row_q;
   reg [BA_W-1:0] u2_next_q;
   reg [BA_W-1:0] u2_row_addr_q;
   reg [NB_W-1:0] u2_left_q;
 
-  reg [R-1:0] ready;
   reg [ROW_W-1:0] pick;
-  reg [ROW_W-1:0] pick_low;
-  reg pick_high;
+  reg pick_any;
+  reg pick_only;
+
+  wire round_valid;
+  wire [R-1:0] round_head;
+  wire [R-1:0] round_left;
+  wire [ROUND_AW:0] round_count;
+  wire round_in_ready;
+  wire round_pop;
+  wire ready;
 
   wire go;
+  wire commit;
+  wire drop;
+  wire free;
   wire [BA_W-1:0] pick_next;
   wire [BA_W-1:0] pick_row_addr;
   wire [NB_W-1:0] pick_left;
   wire [LEN_W-1:0] pick_len;
   wire pick_last;
-  wire [BA_W-1:0] u1_next;
-  wire [BA_W-1:0] u1_row_addr;
-  wire [NB_W-1:0] u1_left;
+  wire [BA_W-1:0] step_next;
+  wire [BA_W-1:0] step_row_addr;
+  wire [NB_W-1:0] step_left;
   wire [LEN_W-1:0] u2_room;
   wire u2_fits;
   wire [LEN_W-1:0] u2_len;
@@ -152,36 +175,60 @@ module rsy_dd_out_sched (
   assign cfg_row_step = row_step_q[POS_W-1:0];
   assign all_issued = cfg_run && (rows_issued_q == rows_total_q);
 
-  // rows whose next burst is whole in the buffer
-  always @(*) begin
-    for (row = 0; row < R; row = row + 1) begin
-      ready[row] = cfg_run && !pending1_q[row] && !pending2_q[row] &&
-          (burst_count[row*CNT_W+:CNT_W] != issued_q[row*CNT_W+:CNT_W]);
-    end
-  end
+  // rows whose bursts end on the same beat, in beat order
+  rsy_fifo #(
+    .WIDTH(R),
+    .DEPTH(ROUND_DEPTH),
+    .AW   (ROUND_AW)
+  ) u_rounds (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (round_push),
+    .in_ready (round_in_ready),
+    .in_data  (round_mask),
+    .out_valid(round_valid),
+    .out_ready(round_pop),
+    .out_data (round_head),
+    .count    (round_count)
+  );
 
-  // round robin from the row after the last one issued
+  assign rounds_empty = !round_valid;
+  assign round_room   = round_in_ready && (round_count != ROUND_ALMOST);
+  assign round_left   = round_head & ~round_done_q;
+
+  // the lowest row of the round not yet issued
   always @(*) begin
-    pick_low  = {ROW_W{1'b0}};
-    pick      = {ROW_W{1'b0}};
-    pick_high = 1'b0;
+    pick = {ROW_W{1'b0}};
+    pick_any = 1'b0;
+    pick_only = 1'b1;
     for (row = R - 1; row >= 0; row = row - 1) begin
-      if (ready[row]) begin
-        pick_low = row[ROW_W-1:0];
-      end
-      if (ready[row] && (row[ROW_W-1:0] >= pointer_q)) begin
+      if (round_left[row]) begin
+        pick_only = !pick_any;
         pick = row[ROW_W-1:0];
-        pick_high = 1'b1;
+        pick_any = 1'b1;
       end
-    end
-    if (!pick_high) begin
-      pick = pick_low;
     end
   end
 
-  assign go = (|ready) && !job_start && !job_stop && !job_invalid && !all_issued && aw_room &&
-      wcmd_ready && (!axi_awvalid || axi_awready);
-  assign issue = go;
+  // its burst is whole in the buffer and its row state is current
+  assign ready = round_valid && pick_any && cfg_run &&
+      (burst_count[pick*CNT_W+:CNT_W] != issued_q[pick*CNT_W+:CNT_W]) &&
+      !(cand_valid_q && !cand_record_q && (cand_row_q == pick)) &&
+      !(u2_valid_q && (u2_row_q == pick));
+
+  // a stopped job drops the rounds it will not write
+  assign round_pop = round_valid && (job_stop || (go && pick_only) || !pick_any);
+
+  // a stop in the first cycle withdraws the burst before it is seen
+  assign axi_awvalid = cand_valid_q && (cand_offered_q || cand_record_q || !job_stop);
+  assign commit = axi_awvalid && !cand_offered_q && !cand_record_q;
+  assign drop = cand_valid_q && !cand_offered_q && !cand_record_q && job_stop;
+  assign free = !cand_valid_q || (axi_awvalid && axi_awready) || drop;
+
+  assign go = ready && !job_start && !job_stop && !job_invalid && !all_issued && aw_room &&
+      wcmd_room && free;
+  assign issue = commit;
+  assign aw_busy = go || rec_start || !free;
 
   assign pick_next = next_addr_q[pick*BA_W+:BA_W];
   assign pick_row_addr = row_addr_q[pick*BA_W+:BA_W];
@@ -189,26 +236,45 @@ module rsy_dd_out_sched (
   assign pick_len = len_q[pick*LEN_W+:LEN_W];
   assign pick_last = last_q[pick];
 
-  assign wcmd_row = pick;
-  assign wcmd_pos = pick_next[POS_W-1:0];
-  assign wcmd_last_beat = pick_len[BW-1:0] - 1'b1;
+  assign wcmd_row = cand_row_q;
+  assign wcmd_pos = cand_next_q[POS_W-1:0];
+  assign wcmd_last_beat = cand_len_q[BW-1:0] - 1'b1;
 
   // address channel
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      axi_awvalid <= 1'b0;
-      axi_awaddr  <= {AW{1'b0}};
-      axi_awlen   <= 8'd0;
+      cand_valid_q <= 1'b0;
+      cand_offered_q <= 1'b0;
+      cand_record_q <= 1'b0;
+      axi_awaddr <= {AW{1'b0}};
+      axi_awlen <= 8'd0;
     end else if (go) begin
-      axi_awvalid <= 1'b1;
-      axi_awaddr  <= {pick_next, {BEAT_SHIFT{1'b0}}};
-      axi_awlen   <= {{(8 - LEN_W) {1'b0}}, pick_len - 1'b1};
+      cand_valid_q <= 1'b1;
+      cand_offered_q <= 1'b0;
+      cand_record_q <= 1'b0;
+      axi_awaddr <= {pick_next, {BEAT_SHIFT{1'b0}}};
+      axi_awlen <= {{(8 - LEN_W) {1'b0}}, pick_len - 1'b1};
     end else if (rec_start) begin
-      axi_awvalid <= 1'b1;
-      axi_awaddr  <= job_desc_addr;
-      axi_awlen   <= RECORD_LEN;
-    end else if (axi_awready) begin
-      axi_awvalid <= 1'b0;
+      cand_valid_q <= 1'b1;
+      cand_offered_q <= 1'b0;
+      cand_record_q <= 1'b1;
+      axi_awaddr <= job_desc_addr;
+      axi_awlen <= RECORD_LEN;
+    end else if (free) begin
+      cand_valid_q <= 1'b0;
+    end else if (axi_awvalid) begin
+      cand_offered_q <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (go) begin
+      cand_row_q <= pick;
+      cand_next_q <= pick_next;
+      cand_row_addr_q <= pick_row_addr;
+      cand_left_q <= pick_left;
+      cand_len_q <= pick_len;
+      cand_last_q <= pick_last;
     end
   end
 
@@ -257,54 +323,38 @@ module rsy_dd_out_sched (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       issued_q <= {(R * CNT_W) {1'b0}};
-      pointer_q <= {ROW_W{1'b0}};
-      pending1_q <= {R{1'b0}};
-      pending2_q <= {R{1'b0}};
+      round_done_q <= {R{1'b0}};
       rows_issued_q <= {ROWS_W{1'b0}};
-      u1_valid_q <= 1'b0;
     end else if (job_start) begin
       issued_q <= {(R * CNT_W) {1'b0}};
-      pointer_q <= {ROW_W{1'b0}};
-      pending1_q <= {R{1'b0}};
-      pending2_q <= {R{1'b0}};
+      round_done_q <= {R{1'b0}};
       rows_issued_q <= {ROWS_W{1'b0}};
-      u1_valid_q <= 1'b0;
     end else begin
-      pending1_q <= {R{1'b0}};
-      pending2_q <= pending1_q;
-      u1_valid_q <= go;
-      if (go) begin
-        issued_q[pick*CNT_W+:CNT_W] <= issued_q[pick*CNT_W+:CNT_W] + 1'b1;
-        pointer_q <= pick + 1'b1;
-        pending1_q[pick] <= 1'b1;
-        if (pick_last) begin
+      if (round_pop) begin
+        round_done_q <= {R{1'b0}};
+      end else if (go) begin
+        round_done_q[pick] <= 1'b1;
+      end
+      if (commit) begin
+        issued_q[cand_row_q*CNT_W+:CNT_W] <= issued_q[cand_row_q*CNT_W+:CNT_W] + 1'b1;
+        if (cand_last_q) begin
           rows_issued_q <= rows_issued_q + 1'b1;
         end
       end
     end
   end
 
-  // stage 1: step past the burst, or to the row R rows on at a row's end
-  always @(posedge clk) begin
-    if (go) begin
-      u1_row_q <= pick;
-      u1_next_q <= pick_next;
-      u1_row_addr_q <= pick_row_addr;
-      u1_left_q <= pick_left;
-      u1_len_q <= pick_len;
-      u1_last_q <= pick_last;
-    end
-  end
-
-  assign u1_row_addr = u1_last_q ? u1_row_addr_q + row_step_q : u1_row_addr_q;
-  assign u1_next = u1_last_q ? u1_row_addr : u1_next_q + {{(BA_W - LEN_W) {1'b0}}, u1_len_q};
-  assign u1_left = u1_last_q ? cfg_nbeats : u1_left_q - {{(NB_W - LEN_W) {1'b0}}, u1_len_q};
+  // step past the burst, or to the row R rows on at a row's end
+  assign step_row_addr = cand_last_q ? cand_row_addr_q + row_step_q : cand_row_addr_q;
+  assign step_next = cand_last_q ? step_row_addr :
+      cand_next_q + {{(BA_W - LEN_W) {1'b0}}, cand_len_q};
+  assign step_left = cand_last_q ? cfg_nbeats : cand_left_q - {{(NB_W - LEN_W) {1'b0}}, cand_len_q};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       u2_valid_q <= 1'b0;
     end else begin
-      u2_valid_q <= (u1_valid_q && !job_start) || (setup_busy_q && !job_start);
+      u2_valid_q <= (commit || setup_busy_q) && !job_start;
     end
   end
 
@@ -314,15 +364,15 @@ module rsy_dd_out_sched (
       u2_next_q <= setup_addr_q;
       u2_row_addr_q <= setup_addr_q;
       u2_left_q <= cfg_nbeats;
-    end else if (u1_valid_q) begin
-      u2_row_q <= u1_row_q;
-      u2_next_q <= u1_next;
-      u2_row_addr_q <= u1_row_addr;
-      u2_left_q <= u1_left;
+    end else if (commit) begin
+      u2_row_q <= cand_row_q;
+      u2_next_q <= step_next;
+      u2_row_addr_q <= step_row_addr;
+      u2_left_q <= step_left;
     end
   end
 
-  // stage 2: length of the row's next burst, cut at the block end
+  // length of the row's next burst, cut at the block end
   assign u2_room = BLOCK_BEATS - {1'b0, u2_next_q[BW-1:0]};
   assign u2_fits = (u2_left_q <= {{(NB_W - LEN_W) {1'b0}}, u2_room});
   assign u2_len  = u2_fits ? u2_left_q[LEN_W-1:0] : u2_room;

@@ -5,7 +5,7 @@ module rsy_dd_out_w (
   wcmd_row,
   wcmd_pos,
   wcmd_last_beat,
-  wcmd_ready,
+  wcmd_room,
   read,
   read_row,
   read_pos,
@@ -32,6 +32,7 @@ module rsy_dd_out_w (
   localparam CMD_W = ROW_W + POS_W + BW;
   localparam CMD_DEPTH = 8;
   localparam CMD_AW = 3;
+  localparam [CMD_AW:0] CMD_ALMOST = CMD_DEPTH - 1;
   localparam BEAT_W = DW + 2 + ROW_W + POS_W;
   localparam BEAT_DEPTH = 4;
   localparam BEAT_AW = 2;
@@ -43,7 +44,7 @@ module rsy_dd_out_w (
   input wire [ROW_W-1:0] wcmd_row;
   input wire [POS_W-1:0] wcmd_pos;
   input wire [BW-1:0] wcmd_last_beat;
-  output wire wcmd_ready;
+  output wire wcmd_room;
   output wire read;
   output wire [ROW_W-1:0] read_row;
   output wire [POS_W-1:0] read_pos;
@@ -67,6 +68,7 @@ module rsy_dd_out_w (
   reg [POS_W-1:0] inflight_pos_q;
 
   wire cmd_valid;
+  wire cmd_in_ready;
   wire [CMD_W-1:0] cmd_data;
   wire [CMD_AW:0] cmd_count;
   wire [BW-1:0] cmd_last_beat;
@@ -90,13 +92,16 @@ module rsy_dd_out_w (
     .clk      (clk),
     .rst_n    (rst_n),
     .in_valid (wcmd_valid),
-    .in_ready (wcmd_ready),
+    .in_ready (cmd_in_ready),
     .in_data  ({wcmd_row, wcmd_pos, wcmd_last_beat}),
     .out_valid(cmd_valid),
     .out_ready(cmd_pop),
     .out_data (cmd_data),
     .count    (cmd_count)
   );
+
+  // room for the burst loaded now, behind the one pushed in this cycle
+  assign wcmd_room = cmd_in_ready && !(wcmd_valid && (cmd_count == CMD_ALMOST));
 
   assign read_row = cmd_data[CMD_W-1-:ROW_W];
   assign cmd_last_beat = cmd_data[BW-1:0];

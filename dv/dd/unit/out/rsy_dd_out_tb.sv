@@ -79,6 +79,7 @@ module rsy_dd_out_tb;
   logic job_active;
   logic job_invalid;
   logic job_stop;
+  logic stop_q;
   logic [RSY_DD_STATUS_W-1:0] job_status;
   logic [RSY_DD_AXI_AW-1:0] job_out_base;
   logic [RSY_DD_PITCH_W-1:0] job_out_pitch;
@@ -249,15 +250,15 @@ module rsy_dd_out_tb;
         end else begin
           if (out_record_offer) fail("out_record_offer on an output burst");
           if (job.invalid) fail("output burst of an invalid job");
-          if (stop_prev) fail("output AW offered after job_stop");
+          if (job_stop) fail("output AW first offered while job_stop is high");
           if ((burst.addr % 512) / BEAT_BYTES + burst.len > BB) fail("burst crosses a block");
           if (output_bursts == job.error_burst) burst.resp = 2 + $urandom_range(1);
           output_bursts++;
         end
-        if (trace)
-          $display(
-            "%0d: AW %h len %0d%0s", cycle, burst.addr, burst.len, burst.record ? " record" : ""
-          );
+        if (trace) begin
+          $display("%0d: AW %h len %0d%0s", cycle, burst.addr, burst.len,
+                   burst.record ? " record" : "");
+        end
         if (axi_awid != 0 || axi_awsize != RSY_DD_AXI_SIZE || axi_awburst != RSY_DD_BURST_INCR)
           fail("AW id, size or burst");
         bursts.push_back(burst);
@@ -281,10 +282,8 @@ module rsy_dd_out_tb;
         if (axi_wstrb != '1) fail("strobes");
         if (bursts[w_index].record) begin
           if (axi_wdata != record_expected[w_beat*DW+:DW])
-            fail(
-              $sformatf(
-              "record beat %0d: %h, expected %h", w_beat, axi_wdata, record_expected[w_beat*DW+:DW]
-              ));
+            fail($sformatf("record beat %0d: %h, expected %h", w_beat, axi_wdata,
+                           record_expected[w_beat*DW+:DW]));
         end else begin
           output_beats++;
           if (!expected_beat(addr, data)) fail($sformatf("write outside the rows at %h", addr));
@@ -302,7 +301,9 @@ module rsy_dd_out_tb;
       end
 
       // responses
-      if (out_writes_idle != (outstanding == 0)) fail("out_writes_idle");
+      // a burst withdrawn by a stop before its first offer leaves one busy cycle
+      if (out_writes_idle != (outstanding == 0) && !(outstanding == 0 && job_stop))
+        fail("out_writes_idle");
       if (expect_error_pulse != out_write_error) fail("out_write_error");
       expect_error_pulse = 0;
       if (axi_bvalid && axi_bready) begin
@@ -342,7 +343,9 @@ module rsy_dd_out_tb;
     responses.push_back(response);
   endfunction
 
-  // job unit: stop on a write error or an abort, end the job on the record's B
+  // job unit: stop on a write error in its own cycle or on an abort, end the job on the record's B
+  assign job_stop = stop_q || (job_active && !job.invalid && out_write_error);
+
   always @(posedge clk) begin
     if (rst_n && job_active) begin
       if (out_done) begin
@@ -350,13 +353,13 @@ module rsy_dd_out_tb;
         done_resp = out_done_resp;
         job_active <= 1'b0;
       end
-      if (!job_stop && !job.invalid && out_write_error) begin
-        job_stop   <= 1'b1;
+      if (!stop_q && !job.invalid && out_write_error) begin
+        stop_q     <= 1'b1;
         job_status <= RSY_DD_ST_WRITE_ERROR;
         stop_cycle = cycle;
       end
       if (!job_stop && job.stop_after >= 0 && cycle - start_cycle >= job.stop_after) begin
-        job_stop   <= 1'b1;
+        stop_q     <= 1'b1;
         job_status <= RSY_DD_ST_ABORTED;
         stop_cycle = cycle;
       end
@@ -385,7 +388,7 @@ module rsy_dd_out_tb;
         while ($urandom_range(99) < drop_pct) offer(0, {R{$urandom()}});
         for (int p = 0; p < R; p++) begin
           data[p*32+:32] = {
-            sample (job.id, group * R + p, t + 1), sample (job.id, group * R + p, t)
+            sample(job.id, group * R + p, t + 1), sample(job.id, group * R + p, t)
           };
         end
         offer(1, data);
@@ -418,7 +421,7 @@ module rsy_dd_out_tb;
     job_start <= 1'b1;
     job_active <= 1'b1;
     job_invalid <= next.invalid;
-    job_stop <= 1'b0;
+    stop_q <= 1'b0;
     job_status <= next.invalid ? RSY_DD_ST_INVALID : RSY_DD_ST_OK;
     job_out_base <= RSY_DD_AXI_AW'(next.base);
     job_out_pitch <= RSY_DD_PITCH_W'(next.pitch);
@@ -520,7 +523,7 @@ module rsy_dd_out_tb;
     job_start = 1'b0;
     job_active = 1'b0;
     job_invalid = 1'b0;
-    job_stop = 1'b0;
+    stop_q = 1'b0;
     job_status = '0;
     job_out_base = '0;
     job_out_pitch = '0;
@@ -599,7 +602,7 @@ module rsy_dd_out_tb;
         disable fork;
         rst_n <= 1'b0;
         job_active <= 1'b0;
-        job_stop <= 1'b0;
+        stop_q <= 1'b0;
         tree_out_valid <= 1'b0;
         repeat (3) @(posedge clk);
         bursts.delete();
