@@ -121,6 +121,8 @@ module rsy_dd_fetch (
   reg halt_q;
   wire walk_range_next;
   wire tab_error_next;
+  wire stop_now;
+  wire job_run;
   wire job_go;
 
   always @(posedge clk or negedge rst_n) begin
@@ -133,7 +135,10 @@ module rsy_dd_fetch (
     end
   end
 
-  assign job_go = job_active && !job_stop && !halt_q && !walk_range_next && !tab_error_next;
+  // the generators see the registered terms, the AR mux also this cycle's finds
+  assign stop_now = walk_range_next || tab_error_next;
+  assign job_run = job_active && !job_stop && !halt_q;
+  assign job_go = job_run && !stop_now;
 
   // walker to generators
   wire [R-1:0] walk_reserve;
@@ -253,7 +258,7 @@ module rsy_dd_fetch (
         .clk         (clk),
         .rst_n       (rst_n),
         .job_start   (job_start),
-        .job_go      (job_go),
+        .job_go      (job_run),
         .walk_reserve(walk_reserve[ring]),
         .walk_write  (walk_write[ring]),
         .walk_beat   (walk_beat),
@@ -296,7 +301,7 @@ module rsy_dd_fetch (
   );
 
   // the winner is granted only while its request still stands
-  assign row_valid = win_valid && gen_req[win_ring];
+  assign row_valid = win_valid && gen_req[win_ring] && !stop_now;
 
   rsy_dd_fetch_ar u_ar (
     .clk               (clk),

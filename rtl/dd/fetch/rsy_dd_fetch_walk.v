@@ -46,9 +46,14 @@ module rsy_dd_fetch_walk (
   localparam BYTES_W = LENW + 1;
   localparam SLICE_W = R * OW;
 
+  // addresses are summed in 64-byte units, the base and pitch being aligned
+  localparam AL = RSY_DD_ALIGN_SHIFT;
+  localparam UA_W = AW - AL;
+  localparam PA_W = PW - AL;
+
   // the row number is split into three 4-bit digits for the pitch product
   localparam ROW_PAD_W = 12;
-  localparam PP_W = PW + 4;
+  localparam PP_W = PA_W + 4;
 
   localparam [1:0] SL_FETCH = 2'd0;
   localparam [1:0] SL_WAIT = 2'd1;
@@ -61,8 +66,10 @@ module rsy_dd_fetch_walk (
   input wire job_active;
   input wire job_invalid;
   input wire job_stop;
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [AW-1:0] job_in_base;
   input wire [PW-1:0] job_in_pitch;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [LENW-1:0] job_len;
   input wire [LENW-1:0] job_tout;
   input wire [3:0] job_c;
@@ -92,9 +99,9 @@ module rsy_dd_fetch_walk (
   reg [LENW-1:0] len_q;
   reg [RSY_DD_K_W-1:0] k_q;
   reg narrow_q;
-  reg [PW-1:0] pitch_q;
-  reg [PW+1:0] pitch3_q;
-  reg [AW-1:0] base_q;
+  reg [PA_W-1:0] pitch_q;
+  reg [PA_W+1:0] pitch3_q;
+  reg [UA_W-1:0] base_q;
   reg [BYTES_W-1:0] bytes_m1_q;
   reg [BYTES_W-1:0] limit_q;
   reg limit_neg_q;
@@ -118,11 +125,12 @@ module rsy_dd_fetch_walk (
   reg [OW-1:0] start2_q;
   reg [PP_W-1:0] pp_low2_q;
   reg [PP_W-1:0] pp_mid2_q;
-  reg [AW-9:0] pp_high2_q;
+  reg [UA_W-9:0] pp_high2_q;
   reg v3_q;
   reg [RW-1:0] p3_q;
-  reg [AW-1:0] sum_a3_q;
-  reg [AW-1:0] sum_b3_q;
+  reg [UA_W-1:0] sum_a3_q;
+  reg [UA_W-1:0] sum_b3_q;
+  reg [AL-1:0] low3_q;
   reg [NB_W-1:0] beats3_q;
   reg [LW-1:0] lane3_q;
   reg v4_q;
@@ -159,9 +167,9 @@ module rsy_dd_fetch_walk (
       len_q       <= {LENW{1'b0}};
       k_q         <= {RSY_DD_K_W{1'b0}};
       narrow_q    <= 1'b0;
-      pitch_q     <= {PW{1'b0}};
-      pitch3_q    <= {(PW + 2) {1'b0}};
-      base_q      <= {AW{1'b0}};
+      pitch_q     <= {PA_W{1'b0}};
+      pitch3_q    <= {(PA_W + 2) {1'b0}};
+      base_q      <= {UA_W{1'b0}};
       bytes_m1_q  <= {BYTES_W{1'b0}};
       limit_q     <= {BYTES_W{1'b0}};
       limit_neg_q <= 1'b0;
@@ -174,8 +182,8 @@ module rsy_dd_fetch_walk (
         len_q    <= job_len;
         k_q      <= job_k;
         narrow_q <= job_narrow;
-        pitch_q  <= job_in_pitch;
-        base_q   <= job_in_base;
+        pitch_q  <= job_in_pitch[PW-1:AL];
+        base_q   <= job_in_base[AW-1:AL];
         last_q   <= ({{(QW - 1) {1'b0}}, 1'b1} << (job_c - RSY_DD_LOG2R[3:0])) - 1'b1;
       end
       if (setup_q) begin
@@ -277,13 +285,13 @@ module rsy_dd_fetch_walk (
   assign in_row = ((group & ~s_mask) << job_k) | (i_now << job_s) | (group & s_mask);
 
   // pitch times 0 to 3, the job's 3x pitch being kept ready
-  function [PW+1:0] pitch_pair;
-    input [PW-1:0] pitch;
-    input [PW+1:0] pitch3;
+  function [PA_W+1:0] pitch_pair;
+    input [PA_W-1:0] pitch;
+    input [PA_W+1:0] pitch3;
     input [1:0] bits;
     begin
       case (bits)
-        2'd0: pitch_pair = {(PW + 2) {1'b0}};
+        2'd0: pitch_pair = {(PA_W + 2) {1'b0}};
         2'd1: pitch_pair = {2'b00, pitch};
         2'd2: pitch_pair = {1'b0, pitch, 1'b0};
         default: pitch_pair = pitch3;
@@ -293,8 +301,8 @@ module rsy_dd_fetch_walk (
 
   // pitch times a 4-bit digit, as two 2-bit digits and one add
   function [PP_W-1:0] pitch_digit;
-    input [PW-1:0] pitch;
-    input [PW+1:0] pitch3;
+    input [PA_W-1:0] pitch;
+    input [PA_W+1:0] pitch3;
     input [3:0] digit;
     begin
       pitch_digit = {2'b00, pitch_pair(pitch, pitch3, digit[1:0])} +
@@ -309,7 +317,7 @@ module rsy_dd_fetch_walk (
   wire [PP_W-1:0] pp_low;
   wire [PP_W-1:0] pp_mid;
 
-  // i*j stays below C, and only the low 32 bits of the top digit's product reach the address
+  // i*j stays below C, and only the low bits of the top digit's product reach the address
   /* verilator lint_off UNUSEDSIGNAL */
   wire [PP_W-1:0] pp_high;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -330,16 +338,16 @@ module rsy_dd_fetch_walk (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [NB_W-1:0] beats_now;
   wire [LW-1:0] lane_now;
-  wire [AW-1:0] pp_0;
-  wire [AW-1:0] pp_1;
-  wire [AW-1:0] pp_2;
+  wire [UA_W-1:0] pp_0;
+  wire [UA_W-1:0] pp_1;
+  wire [UA_W-1:0] pp_2;
 
   assign start_bytes = narrow_q ? {1'b0, start2_q} : {start2_q, 1'b0};
   assign beat_offset = start_bytes[BEAT_SHIFT-1:0];
   assign end_offset = {{(BYTES_W + 1 - BEAT_SHIFT) {1'b0}}, beat_offset} + {1'b0, bytes_m1_q};
   assign beats_now = end_offset[BYTES_W:BEAT_SHIFT] + 1'b1;
   assign lane_now = narrow_q ? beat_offset[LW-1:0] : {1'b0, beat_offset[BEAT_SHIFT-1:1]};
-  assign pp_0 = {{(AW - PP_W) {1'b0}}, pp_low2_q};
+  assign pp_0 = {{(UA_W - PP_W) {1'b0}}, pp_low2_q};
   assign pp_1 = {pp_mid2_q, 4'd0};
   assign pp_2 = {pp_high2_q, 8'd0};
 
@@ -348,7 +356,7 @@ module rsy_dd_fetch_walk (
   wire [AW-1:0] first_byte;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign first_byte = sum_a3_q + sum_b3_q;
+  assign first_byte = {sum_a3_q + sum_b3_q, low3_q};
   assign walk_beat = beat4_q;
   assign walk_beats = beats4_q;
   assign walk_lane = lane4_q;
@@ -383,10 +391,11 @@ module rsy_dd_fetch_walk (
       start2_q <= {OW{1'b0}};
       pp_low2_q <= {PP_W{1'b0}};
       pp_mid2_q <= {PP_W{1'b0}};
-      pp_high2_q <= {(AW - 8) {1'b0}};
+      pp_high2_q <= {(UA_W - 8) {1'b0}};
       p3_q <= {RW{1'b0}};
-      sum_a3_q <= {AW{1'b0}};
-      sum_b3_q <= {AW{1'b0}};
+      sum_a3_q <= {UA_W{1'b0}};
+      sum_b3_q <= {UA_W{1'b0}};
+      low3_q <= {AL{1'b0}};
       beats3_q <= {NB_W{1'b0}};
       lane3_q <= {LW{1'b0}};
       p4_q <= {RW{1'b0}};
@@ -405,12 +414,13 @@ module rsy_dd_fetch_walk (
         start2_q <= start_now;
         pp_low2_q <= pp_low;
         pp_mid2_q <= pp_mid;
-        pp_high2_q <= pp_high[AW-9:0];
+        pp_high2_q <= pp_high[UA_W-9:0];
       end
       if (v2_q) begin
         p3_q <= p2_q;
         sum_a3_q <= pp_0 + pp_1;
-        sum_b3_q <= base_q + pp_2 + {{(AW - OW - 1) {1'b0}}, start_bytes};
+        sum_b3_q <= base_q + pp_2 + {{(UA_W - OW - 1 + AL) {1'b0}}, start_bytes[OW:AL]};
+        low3_q <= start_bytes[AL-1:0];
         beats3_q <= beats_now;
         lane3_q <= lane_now;
       end
