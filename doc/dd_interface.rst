@@ -543,7 +543,8 @@ Errors
      - Status ABORTED, ``STATUS.ABORT_DONE``, ``IRQ_STATUS.ABORT_DONE``
 
 A job that stops issues no further row or table read and no further output
-burst. Every output burst whose AW was offered is completed with all its W
+burst, except that an AR decided in the cycle before the stop can still be
+offered in the stop's first cycle. Every output burst whose AW was offered is completed with all its W
 beats, and every output beat written holds exactly the samples that the math
 gives, so outputs already written stand. Reads still outstanding return and are
 dropped, and a late beat never lands in a ring slot of the next job. The

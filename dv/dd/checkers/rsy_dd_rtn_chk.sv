@@ -92,8 +92,12 @@ module rsy_dd_rtn_chk #(
   end
 
   // ready
+  // a flop that starts in reset is cleared only by the first edge in simulation
+  logic started_q = 1'b0;
+  always @(posedge clk) started_q <= 1'b1;
+
   a_rready_reset :
-  assert property (@(posedge clk) !rst_n |-> !axi_rready);
+  assert property (@(posedge clk) !started_q || rst_n || !axi_rready);
 
   a_rready_high :
   assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> axi_rready);

@@ -69,6 +69,12 @@ module rsy_dd_top_flow_chk #(
   localparam bit [6:0] TABLE_ID = 7'd65;
 
   wire checked = rst_sync_n;
+
+  logic stop_past_q;
+  always @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) stop_past_q <= 1'b0;
+    else stop_past_q <= job_stop;
+  end
   wire ar_fire = axi_arvalid && axi_arready;
   wire r_fire = axi_rvalid && axi_rready;
   wire aw_fire = axi_awvalid && axi_awready;
@@ -338,12 +344,14 @@ module rsy_dd_top_flow_chk #(
   assert property (@(posedge clk) !checked || !(axi_arvalid && ar_row)
       || running_q && !record_q && !job_invalid);
 
+  // an AR decided in the cycle before the stop can still go out in its first cycle
   a_row_not_stopped :
-  assert property (@(posedge clk) !checked || !(ar_first && ar_row) || !job_stop);
+  assert property (@(posedge clk) !checked || !(ar_first && ar_row) || !(job_stop && stop_past_q));
 
   a_table_in_job :
   assert property (@(posedge clk) !checked || !(ar_first && axi_arid == TABLE_ID) || job_next_table
-      || job_start || running_q && job_table && !job_invalid && !job_stop && !record_q);
+      || job_start || running_q && job_table && !job_invalid && !(job_stop && stop_past_q)
+      && !record_q);
 
   a_row_address :
   assert property (@(posedge clk) !checked || !(ar_first && ar_row) || row_inside);
