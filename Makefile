@@ -105,6 +105,8 @@ lint: tool-check
 	  $(CC) -std=c11 -Wall -Wextra -pedantic -Werror -fsyntax-only \
 	    -DRSY_DD_$$(echo $$build | tr a-z A-Z) -x c sw/rsy_dd_regs.h || failed=1; \
 	done; \
+	echo "lint dedispersion: sw/rsy_dd_regs.h against the register map"; \
+	$(PYTHON) dv/dd/scripts/check_regs_h.py --cc $(CC) sw/rsy_dd_regs.h || failed=1; \
 	if [ $$failed -ne 0 ]; then echo "lint: findings above" >&2; exit 1; fi; \
 	echo "lint: clean"
 
@@ -118,6 +120,7 @@ test: tool-check regs-sv
 	for suite in $(DD_UNIT_SUITES); do \
 	  $(MAKE) --no-print-directory test-$$suite || status=1; \
 	done; \
+	$(MAKE) --no-print-directory test-dd-checkers || status=1; \
 	$(MAKE) --no-print-directory test-dd || status=1; \
 	$(PYTHON) dv/scripts/test_summary.py $(BUILD_DIR)/test/*.json || status=1; \
 	exit $$status

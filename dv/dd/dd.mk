@@ -14,3 +14,10 @@ test-dd: tool-check
 	  --json $(BUILD_DIR)/test/dd.json \
 	  --run '$(SIM_RUN)' --random-init '$(subst rsy_top,rsy_dd_top,$(SIM_RANDOM_INIT))' \
 	  --files-large '$(call DD_TB_LISTS,large)' --files-small '$(call DD_TB_LISTS,small)'
+
+.PHONY: test-dd-checkers
+
+# one planted fault per top-level checker assertion, each of which must be reported
+test-dd-checkers: tool-check
+	$(PYTHON) dv/dd/checkers/selftest/run_selftest.py --run '$(SIM_RUN)' \
+	  --out $(BUILD_DIR)/dd-checkers --jobs $(JOBS)

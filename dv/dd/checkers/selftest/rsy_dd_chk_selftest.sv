@@ -260,8 +260,8 @@ module rsy_dd_chk_selftest #(
     job_table = (fault != 45);
     job_desc_addr = 40'h1000;
     step();
-    ar(7'd65, (fault == 56) ? 40'h2200 : 40'h2000, 8'd7, 0);
     if (fault == 44) job_stop = 1;
+    ar(7'd65, (fault == 56) ? 40'h2200 : 40'h2000, 8'd7, 0);
     ar(7'd5, 40'h10080, (fault == 10) ? 8'd6 : 8'd5, 2, 3, 0);
     job_stop = 0;
     if (fault == 18) ar(7'd5, 40'h10200, 8'd7, 0, 3, 1);
