@@ -47,7 +47,7 @@ module rsy_dd_tree_ctrl (
   localparam LAG = R / 2;
   localparam LAGW = RSY_DD_LOG2R;
 
-  // places for pairs taken and not yet popped: the buffer's eight entries and its head register
+  // credits cover the buffer's eight entries and its head register
   localparam CREDITS = 9;
   localparam CRW = 4;
 

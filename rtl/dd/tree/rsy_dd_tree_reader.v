@@ -154,7 +154,7 @@ module rsy_dd_tree_reader (
     end
   end
 
-  // beats of a stream: ceil((lane + window samples) / samples per beat)
+  // beats of a stream, from its start lane to the end of its window
   assign span = cfg_window + {{(LENW - LW) {1'b0}}, head_lane};
   assign beats = cfg_narrow ? (span >> (RSY_DD_LOG2_BEAT_S16 + 1)) :
       (span >> RSY_DD_LOG2_BEAT_S16);
