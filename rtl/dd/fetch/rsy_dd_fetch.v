@@ -135,7 +135,7 @@ module rsy_dd_fetch (
     end
   end
 
-  // the generators see the registered terms, the AR mux also this cycle's finds
+  // the arbiter sees registered terms only, the row grant also this cycle's finds
   assign stop_now = walk_range_next || tab_error_next;
   assign job_run = job_active && !job_stop && !halt_q;
   assign job_go = job_run && !stop_now;

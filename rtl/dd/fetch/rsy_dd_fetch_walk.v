@@ -66,6 +66,7 @@ module rsy_dd_fetch_walk (
   input wire job_active;
   input wire job_invalid;
   input wire job_stop;
+  // only the 64-byte aligned bits of the base and pitch are read
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [AW-1:0] job_in_base;
   input wire [PW-1:0] job_in_pitch;
