@@ -152,11 +152,16 @@ def main():
     parser.add_argument("--root", default=".")
     parser.add_argument("--kind", choices=("control", "datapath"),
                         help="draw only this kind, to replace a row of that kind")
+    parser.add_argument("--block", choices=("hsu", "dd"), default="hsu",
+                        help="Rousay-HSU's units, or the dedispersion engine's under rtl/dd/")
     args = parser.parse_args()
 
     os.chdir(args.root)
-    files = sorted(path for path in glob.glob("rtl/*/rsy_*.v")
-                   if not path.startswith(("rtl/common/", "rtl/macros/")))
+    if args.block == "dd":
+        files = sorted(glob.glob("rtl/dd/*/rsy_dd_*.v") + glob.glob("rtl/dd/rsy_dd_*.v"))
+    else:
+        files = sorted(path for path in glob.glob("rtl/*/rsy_*.v")
+                       if not path.startswith(("rtl/common/", "rtl/macros/", "rtl/dd/")))
     if not files:
         sys.exit("no unit RTL files under rtl/*/")
     operators = read_operators()
@@ -190,7 +195,7 @@ def main():
         # units get a share, and the rest follow in that order
         units = {}
         for entry in order:
-            units.setdefault(entry[0].split("/")[1], entry)
+            units.setdefault(entry[0].split("/")[-2], entry)
         leads = list(units.values())[:wanted]
         chosen = leads + [entry for entry in order if entry not in leads][:wanted - len(leads)]
         picks += [(kind, entry) for entry in chosen]

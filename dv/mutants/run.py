@@ -28,7 +28,13 @@ SUITES = {
             "+define+RSY_{BUILD} -f dv/unit/datapath/files_sum.f", "rsy_peak"),
     "lookup": ("dv/unit/datapath/lookup.list", "rsy_datapath_lookup_tb",
                "+define+RSY_{BUILD} -f dv/unit/datapath/files_lookup.f", "rsy_lookup"),
+    # the dedispersion engine's top-level tests and unit benches
+    "dd": ("dv/dd/tests/tests.list", "rsy_dd_tb",
+           "-f rtl/rsy_dd_{build}.f -f rtl/macros.f -f dv/dd/tb.f", "rsy_dd_top"),
 }
+for _unit in ("job", "fetch", "rtn", "tree", "out", "regs"):
+    SUITES[f"dd-{_unit}"] = (f"dv/dd/unit/{_unit}/tests.list", f"rsy_dd_{_unit}_tb",
+                             f"-f dv/dd/unit/{_unit}/{{build}}.f", f"rsy_dd_{_unit}")
 TOP_LISTS = ("dv/tests/tests.list", "dv/tests/queue_tests.list", "dv/tests/mutant_tests.list")
 PROOF = "proof:"
 PROOF_TIMEOUT = 1800
@@ -333,8 +339,13 @@ def main():
         sys.exit(f"{args.table} is missing: draw it with dv/mutants/draw.py")
     rows = read_table(args.table)
     waivers = [row for row in rows if row.get("waiver")]
-    if len(waivers) > MAX_WAIVERS:
-        sys.exit(f"{len(waivers)} waivers in {args.table}, at most {MAX_WAIVERS} are allowed")
+    # each block has its own draw of 30 and its own two waivers
+    for block in ("rtl/dd/", ""):
+        count = sum(1 for row in waivers if row["file"].startswith(block)
+                    and (block or not row["file"].startswith("rtl/dd/")))
+        if count > MAX_WAIVERS:
+            sys.exit(f"{count} waivers for {block or 'rtl/'} in {args.table}, "
+                     f"at most {MAX_WAIVERS} are allowed")
     if args.ids:
         chosen = [row for row in rows if row["id"] in args.ids]
         missing = set(args.ids) - {row["id"] for row in chosen}
