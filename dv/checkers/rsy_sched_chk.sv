@@ -420,7 +420,8 @@ module rsy_sched_drr_chk #(
   parameter int JS = 2,
   parameter int CW = 24,
   parameter int DW = 26,
-  parameter int CHARGE_WAIT = 16
+  parameter int ENTRY_WAIT = 7,
+  parameter int APPLY_WAIT = 4
 ) (
   input logic clk,
   input logic rst_n,
@@ -439,6 +440,10 @@ module rsy_sched_drr_chk #(
   input logic [CW-1:0] apply_cycles_q,
   input logic write_valid_q,
   input logic [QN-1:0] write_select_q,
+  input logic [DW-DW/2-1:0] write_high_q,
+  input logic [CW-DW/2-1:0] write_cycles_q,
+  input logic [DW/2-1:0] write_low_q,
+  input logic write_borrow_q,
   input logic v2_valid_q,
   input logic v2_take,
   input logic [QN-1:0] v2_select_q,
@@ -447,6 +452,7 @@ module rsy_sched_drr_chk #(
   input logic [QN*DW-1:0] q_deficit
 );
 
+  localparam int LW = DW / 2;
   localparam logic [DW-1:0] DEFICIT_MIN = {1'b1, {(DW - 1) {1'b0}}};
 
   logic [QN-1:0] visit_write;
@@ -461,11 +467,13 @@ module rsy_sched_drr_chk #(
   logic held_valid_q;
   logic [QW-1:0] held_queue_q;
   logic [CW-1:0] held_cycles_q;
-  logic [7:0] held_age_q;
+  logic [7:0] apply_wait_q;
   logic stored_valid_q;
   logic [QW-1:0] stored_queue_q;
   logic [DW-1:0] stored_value_q;
-  logic [7:0] stored_age_q;
+  logic [DW-1:0] stored_before_q;
+  logic [CW-1:0] stored_cycles_q;
+  logic [LW:0] stored_low_q;
   logic [2:0] issued_q;
   logic [2:0] written_q;
   logic [DW-1:0] held_deficit;
@@ -483,12 +491,12 @@ module rsy_sched_drr_chk #(
                      3'(write_valid_q);
 
   always_comb begin
-    wait_over = held_valid_q && held_age_q > 8'(CHARGE_WAIT);
+    wait_over = apply_wait_q > 8'(APPLY_WAIT);
     for (int s = 0; s < JS; s++) begin
       entry_error[s] = pend_valid_q[s] != entry_valid_q[s] ||
                        (entry_valid_q[s] && (pend_queue_q[s*QW+:QW] != entry_queue_q[s] ||
                                              pend_cycles_q[s*CW+:CW] != entry_cycles_q[s]));
-      if (entry_valid_q[s] && entry_age_q[s] > 8'(CHARGE_WAIT)) wait_over = 1'b1;
+      if (entry_valid_q[s] && entry_age_q[s] > 8'(ENTRY_WAIT)) wait_over = 1'b1;
     end
   end
 
@@ -503,11 +511,13 @@ module rsy_sched_drr_chk #(
       held_valid_q <= 1'b0;
       held_queue_q <= '0;
       held_cycles_q <= '0;
-      held_age_q <= '0;
+      apply_wait_q <= '0;
       stored_valid_q <= 1'b0;
       stored_queue_q <= '0;
       stored_value_q <= '0;
-      stored_age_q <= '0;
+      stored_before_q <= '0;
+      stored_cycles_q <= '0;
+      stored_low_q <= '0;
       issued_q <= '0;
       written_q <= '0;
     end else begin
@@ -516,14 +526,14 @@ module rsy_sched_drr_chk #(
       for (int s = 0; s < JS; s++) begin
         if (entry_valid_q[s] && entry_age_q[s] != 8'hff) entry_age_q[s] <= entry_age_q[s] + 8'd1;
       end
-      if (held_valid_q && held_age_q != 8'hff) held_age_q <= held_age_q + 8'd1;
+      if (!apply_valid_q || apply_valid) apply_wait_q <= '0;
+      else if (apply_wait_q != 8'hff) apply_wait_q <= apply_wait_q + 8'd1;
 
       if (pick_load) begin
         entry_valid_q[pick_slot] <= 1'b0;
         held_valid_q <= entry_valid_q[pick_slot];
         held_queue_q <= entry_queue_q[pick_slot];
         held_cycles_q <= entry_cycles_q[pick_slot];
-        held_age_q <= entry_age_q[pick_slot] + 8'd1;
       end else if (apply_valid) begin
         held_valid_q <= 1'b0;
       end
@@ -539,7 +549,9 @@ module rsy_sched_drr_chk #(
       if (apply_valid) begin
         stored_queue_q <= held_queue_q;
         stored_value_q <= held_result;
-        stored_age_q <= held_age_q + 8'd1;
+        stored_before_q <= held_deficit;
+        stored_cycles_q <= held_cycles_q;
+        stored_low_q <= {1'b0, held_deficit[LW-1:0]} - {1'b0, held_cycles_q[LW-1:0]};
       end
     end
   end
@@ -548,19 +560,16 @@ module rsy_sched_drr_chk #(
   logic check_valid_q;
   logic [QW-1:0] check_queue_q;
   logic [DW-1:0] check_value_q;
-  logic [7:0] check_age_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       check_valid_q <= 1'b0;
       check_queue_q <= '0;
       check_value_q <= '0;
-      check_age_q <= '0;
     end else begin
       check_valid_q <= stored_valid_q;
       check_queue_q <= stored_queue_q;
       check_value_q <= stored_value_q;
-      check_age_q <= stored_age_q + 8'd1;
     end
   end
 
@@ -586,6 +595,13 @@ module rsy_sched_drr_chk #(
     (!stored_valid_q || (write_valid_q && write_select_q == QN'(1) << stored_queue_q)))
   else $error("sched: a charge was applied to another queue, with another amount or twice");
 
+  a_charge_split :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stored_valid_q |-> write_high_q == stored_before_q[DW-1:LW] &&
+                       write_cycles_q == stored_cycles_q[CW-1:LW] &&
+                       {write_borrow_q, write_low_q} == stored_low_q)
+  else $error("sched: the write stage does not hold the deficit and charge read at the apply");
+
   a_charge_stored :
   assert property (@(posedge clk) disable iff (!rst_n)
     check_valid_q |-> q_deficit[check_queue_q*DW+:DW] == check_value_q)
@@ -595,10 +611,10 @@ module rsy_sched_drr_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) 3'(issued_q - written_q) == in_flight)
   else $error("sched: charges issued and charges written differ by more than those held");
 
-  // counted from the cycle after the charge to the cycle its result is in the deficit
   a_charge_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) !wait_over && !(check_valid_q && check_age_q > 8'(CHARGE_WAIT)))
-  else $error("sched: a charge waited more than %0d cycles to be applied", CHARGE_WAIT);
+  assert property (@(posedge clk) disable iff (!rst_n) !wait_over)
+  else $error("sched: a charge waited more than %0d cycles in its slot entry or %0d in the apply stage",
+              ENTRY_WAIT, APPLY_WAIT);
 
 endmodule
 
