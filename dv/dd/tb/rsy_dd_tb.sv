@@ -206,7 +206,7 @@ module rsy_dd_tb;
         monitor.on_aw(cycles, axi_awaddr, axi_awlen + 1);
       aw_waiting = axi_awvalid === 1'b1 && axi_awready !== 1'b1;
 
-      if (axi_rvalid === 1'b1 && axi_rready === 1'b1) monitor.on_r(axi_rid, axi_rlast);
+      if (axi_rvalid === 1'b1 && axi_rready === 1'b1) monitor.on_r(cycles, axi_rid, axi_rlast);
 
       if (axi_wvalid === 1'b1) monitor.on_w_valid();
       if (axi_wvalid === 1'b1 && axi_wready === 1'b1)

@@ -89,6 +89,10 @@ package rsy_dd_tb_pkg;
     int unsigned row_reads[bit [47:0]];
     int unsigned table_reads[bit [47:0]];
     longint unsigned row_bursts = 0;
+    bit table_read_seen = 0;
+    longint unsigned first_table_accept;
+    bit desc_returned = 0;
+    longint unsigned desc_return;
 
     // writes
     rsy_dd_burst_t out_bursts[$];
@@ -100,6 +104,7 @@ package rsy_dd_tb_pkg;
     longint unsigned last_output_b;
     bit record_offered = 0;
     longint unsigned record_offer;
+    longint unsigned start_floor = 0;
     bit record_done = 0;
     longint unsigned record_b;
     bit [1:0] record_resp;
@@ -168,6 +173,8 @@ package rsy_dd_tb_pkg;
     longint unsigned table_bursts = 0;
     longint unsigned row_bursts = 0;
     longint unsigned out_w_beats = 0;
+    longint unsigned last_record_b = 0;
+    longint unsigned desc_open_address;
     int unsigned rows_open = 0;
     bit check_data = 1;
     int unsigned verbose = 0;
@@ -217,7 +224,12 @@ package rsy_dd_tb_pkg;
       end else if (id == RSY_DD_DESC_ID) begin
         bit found = 0;
         descriptor_reads++;
-        foreach (order[i]) if (order[i].slot == address) found = 1;
+        desc_open_address = address;
+        foreach (order[i])
+        if (order[i].slot == address) begin
+          found = 1;
+          break;
+        end
         if (!found)
           fail($sformatf("monitor: descriptor read 0x%0h is no posted descriptor's slot", address));
       end else if (id == RSY_DD_TABLE_ID) begin
@@ -226,6 +238,10 @@ package rsy_dd_tb_pkg;
         foreach (order[i]) begin
           if (!found && order[i].holds_table_read(address, beats)) begin
             order[i].table_reads[burst_key(address, beats)]++;
+            if (!order[i].table_read_seen) begin
+              order[i].table_read_seen = 1;
+              order[i].first_table_accept = cycle;
+            end
             found = 1;
           end
         end
@@ -241,6 +257,9 @@ package rsy_dd_tb_pkg;
       if (order.size() > 0 && address == order[0].slot && !order[0].record_offered) begin
         order[0].record_offered = 1;
         order[0].record_offer = cycle;
+        order[0].start_floor = last_record_b;
+        if (order[0].desc_returned && order[0].desc_return > last_record_b)
+          order[0].start_floor = order[0].desc_return;
         if (order[0].out_answers != order[0].out_bursts.size())
           fail($sformatf("%0s: completion record offered with %0d of %0d output bursts answered",
                          order[0].name, order[0].out_answers, order[0].out_bursts.size()));
@@ -250,8 +269,17 @@ package rsy_dd_tb_pkg;
       end
     endfunction
 
-    function void on_r(bit [6:0] id, bit last);
+    // a slot is read again only after its previous job has completed, so the oldest job at the
+    // slot owns the beat
+    function void on_r(longint unsigned cycle, bit [6:0] id, bit last);
       if (id < RSY_DD_RD_TAGS && last) rows_open--;
+      if (id == RSY_DD_DESC_ID && last)
+        foreach (order[i])
+        if (order[i].slot == desc_open_address) begin
+          order[i].desc_returned = 1;
+          order[i].desc_return = cycle;
+          break;
+        end
     endfunction
 
     function void on_aw(longint unsigned cycle, longint unsigned address, int unsigned beats);
@@ -332,6 +360,7 @@ package rsy_dd_tb_pkg;
         write.job.record_done = 1;
         write.job.record_b = cycle;
         write.job.record_resp = resp;
+        last_record_b = cycle;
         completions++;
         if (verbose > 0)
           $display("[%0d] monitor: completion record of %0s acknowledged", cycle, write.job.name);
@@ -664,6 +693,12 @@ package rsy_dd_tb_pkg;
       if (job.record[RSY_DD_CW_SAMPLES] != job.out_beats * DD_S)
         fail($sformatf("%0s: record gives %0d samples written, %0d output beats were seen",
                        job.name, job.record[RSY_DD_CW_SAMPLES], job.out_beats));
+
+      // start after previous B and own descriptor
+      if (job.record_offered && job.record[RSY_DD_CW_CYCLES] > job.record_offer - job.start_floor)
+        fail($sformatf("%0s: record gives %0d cycles, more than the %0d from %0s to its record AW",
+                       job.name, job.record[RSY_DD_CW_CYCLES], job.record_offer - job.start_floor,
+                       "the previous record's B or its descriptor's last beat"));
 
       whole = job.status == RSY_DD_ST_OK;
       if (job.status == RSY_DD_ST_INVALID) begin
