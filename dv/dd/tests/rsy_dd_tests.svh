@@ -719,6 +719,333 @@ task automatic test_start_gap(bit use_table);
   require(gap <= 32, $sformatf("second job's first row read %0d cycles after the B", gap));
 endtask
 
+// table throughput, every variant on the same rows
+localparam int unsigned RATE_TOUT = 256;
+localparam int unsigned RATE_ROOM = 8;
+localparam real RATE_TABLE_SHARE = 0.95;
+
+int unsigned rate_rows[][];
+longint unsigned rate_in_base = 0;
+
+// rate from first row AR to last output B
+function automatic real output_rate(rsy_dd_job job);
+  return real'(job.model.samples_written()) / real'(job.last_output_b - job.first_row_offer + 1);
+endfunction
+
+// a negative table_offset gives no table
+function automatic rsy_dd_job rate_job(string name, int table_offset);
+  rsy_dd_desc_t desc = shape(8, 0, LOG2R, RATE_TOUT, 0, LOG2R);
+  int unsigned entries[];
+  desc.len += RATE_ROOM;
+  desc.in_pitch = (longint'(desc.len) * 2 + 63) / 64 * 64;
+  if (rate_in_base == 0) begin
+    random_rows(256, desc.len, 0, 65535, rate_rows);
+    rate_in_base = host.allocate(256 * desc.in_pitch);
+    host.write_rows(rate_in_base, desc.in_pitch, rate_rows, 0);
+  end
+  desc.in_base = rate_in_base;
+  desc.out_base = host.allocate(256 * desc.out_pitch);
+  if (table_offset >= 0) begin
+    desc.use_table = 1;
+    desc.table_base = host.allocate(2 * RSY_DD_BLOCK_BYTES, RSY_DD_BLOCK_BYTES, table_offset);
+    entries = new[256];
+    foreach (entries[r]) entries[r] = rnd.range(0, RATE_ROOM);
+    host.write_table(desc.table_base, entries);
+  end
+  return host.new_job(name, desc, rate_rows, entries);
+endfunction
+
+// each variant alone, or held behind a lead job so that its first table burst is read early
+task automatic test_throughput_table(bit behind);
+  string names[$] = '{"no table", "table in one burst", "table from a block's last 64 bytes"};
+  int offsets[$] = '{-1, 0, RSY_DD_BLOCK_BYTES - 64};
+  int lead_offsets[$] = '{-1, -1, -1};
+  rsy_dd_job measured[$];
+  real rates[$];
+  target_memory(0);
+  host.poll_cycles = 64;
+  start_engine(2);
+  if (behind) begin
+    names.push_back("table behind a job with a table");
+    offsets.push_back(RSY_DD_BLOCK_BYTES - 64);
+    lead_offsets.push_back(RSY_DD_BLOCK_BYTES - 64);
+  end
+  foreach (names[n]) begin
+    rsy_dd_job jobs[$];
+    rsy_dd_job lead;
+    rsy_dd_job job;
+    if (behind) begin
+      lead = rate_job($sformatf("lead of %0s", names[n]), lead_offsets[n]);
+      jobs.push_back(lead);
+    end
+    job = rate_job(names[n], offsets[n]);
+    measured.push_back(job);
+    jobs.push_back(job);
+    post_all(jobs, 1);
+    host.wait_all();
+    require(job.status == RSY_DD_ST_OK && job.row_read_seen && job.output_b_seen, $sformatf(
+            "%0s did not complete normally", names[n]));
+    rates.push_back(job.output_b_seen ? output_rate(job) : 0.0);
+    $display("THROUGHPUT %0s %0s %0s: %0.3f samples per cycle, %0.3f of 2R, %0d cycles", test_name,
+             build_name, names[n], rates[n], rates[n] / (2 * ROWS),
+             job.last_output_b - job.first_row_offer + 1);
+    if (behind && job.desc.use_table) begin
+      require(job.table_read_seen && job.first_table_accept < lead.record_b, $sformatf(
+              "%0s: first table burst not read while the lead ran", names[n]));
+      $display("%0s: first table AR %0d cycles before the lead's record B, first row AR %0d after",
+               names[n], longint'(lead.record_b) - longint'(job.first_table_accept),
+               longint'(job.first_row_offer) - longint'(lead.record_b));
+    end
+  end
+  finish_jobs();
+  for (int n = 1; n < names.size(); n++)
+  require(rates[n] >= RATE_TABLE_SHARE * rates[0], $sformatf(
+          "%0s: %0.3f samples per cycle, below %0.2f x %0.3f without a table", names[n], rates[n],
+          RATE_TABLE_SHARE, rates[0]));
+endtask
+
+// rows too long to hold whole, with only their windows filled
+function automatic rsy_dd_job window_job(string name, rsy_dd_desc_t desc,
+                                         ref int unsigned entries[]);
+  rsy_dd_ref_job layout = new(desc);
+  longint unsigned channels = 64'd1 << desc.c;
+  int unsigned bytes = desc.narrow ? 1 : 2;
+  int unsigned high = desc.narrow ? 255 : 65535;
+  int unsigned rows[][];
+  desc.in_base = host.allocate(channels * desc.in_pitch);
+  desc.out_base = host.allocate(channels * desc.out_pitch);
+  if (desc.use_table) begin
+    desc.table_base = host.allocate(2 * channels, RSY_DD_BLOCK_BYTES);
+    host.write_table(desc.table_base, entries);
+    layout.set_offsets(entries);
+  end
+  rows = new[channels];
+  for (int unsigned g = 0; g < (channels >> desc.k); g++)
+  for (int unsigned i = 0; i < (1 << desc.k); i++) begin
+    int unsigned row = layout.input_row(g, i);
+    longint unsigned start = layout.window_start(g, i);
+    int unsigned window[];
+    window = new[layout.window()];
+    rows[row] = new[start + layout.window()];
+    foreach (window[t]) begin
+      window[t] = rnd.range(0, high);
+      rows[row][start+t] = window[t];
+    end
+    host.write_samples(desc.in_base + row * desc.in_pitch + start * bytes, window, desc.narrow);
+  end
+  return host.new_job(name, desc, rows, entries);
+endfunction
+
+// the largest L
+task automatic test_row_length_max();
+  localparam int unsigned OFFSET_MAX = 16'hffff;
+  int unsigned length_max = 1 << RSY_DD_LEN_LOG2_MAX;
+  rsy_dd_job jobs[$];
+  rsy_dd_job edge_fit;
+  rsy_dd_job edge_past;
+  busy_memory();
+  start_engine(4);
+  for (int narrow = 0; narrow < 2; narrow++) begin
+    rsy_dd_desc_t desc = shape(C_MIN + 1, 0, LOG2R, BEAT_SAMPLES, narrow, narrow ? 0 : LOG2R);
+    rsy_dd_desc_t over;
+    rsy_dd_job job;
+    int unsigned entries[];
+    desc.len = length_max;
+    desc.in_pitch = longint'(length_max) * (narrow ? 1 : 2);
+    desc.use_table = 1;
+    entries = new[1 << desc.c];
+    foreach (entries[r])
+    entries[r] = rnd.percent(30) ? OFFSET_MAX : rnd.range(OFFSET_MAX - 3 * BEAT_SAMPLES, OFFSET_MAX);
+    job = window_job($sformatf("largest L, %0s, table", narrow ? "narrow" : "wide"), desc, entries);
+    require(job.model.status == RSY_DD_ST_OK, "largest L with a table is not OK in the model");
+    jobs.push_back(job);
+
+    // L + 1, rule 9 alone
+    over = break_rule(job.desc, 9, 1);
+    over.in_pitch += 64;
+    over.tag = rnd.next();
+    job = new($sformatf("largest L + 1, %0s", narrow ? "narrow" : "wide"), over);
+    jobs.push_back(job);
+    require(rsy_dd_failing_rules(over) == 1 << 8, $sformatf(
+            "L + 1 fails rules 0x%0h, not rule 9 alone", rsy_dd_failing_rules(over)));
+
+    desc = shape(C_MIN + 2, C_MIN, 2, BEAT_SAMPLES, !narrow, 1);
+    desc.len = length_max;
+    desc.in_pitch = longint'(length_max) * (narrow ? 2 : 1);
+    jobs.push_back(window_job($sformatf("largest L, %0s, i*j", narrow ? "wide" : "narrow"), desc,
+                              no_entries));
+  end
+
+  // T_out = L, rule 10 alone
+  begin
+    rsy_dd_desc_t desc = shape(C_MIN, 0, 1, BEAT_SAMPLES, 0, 0);
+    rsy_dd_job job;
+    desc.len = length_max;
+    desc.tout = length_max;
+    desc.in_pitch = 2 * longint'(length_max);
+    desc.out_pitch = 2 * longint'(length_max);
+    desc.in_base = host.allocate(4096);
+    desc.out_base = host.allocate(4096);
+    job = new("T_out equal to the largest L", desc);
+    require(rsy_dd_failing_rules(desc) == 1 << 9, $sformatf(
+            "T_out = L fails rules 0x%0h, not rule 10 alone", rsy_dd_failing_rules(desc)));
+    jobs.push_back(job);
+  end
+
+  // window ending at the row's end, then one past it
+  begin
+    rsy_dd_desc_t desc = shape(C_MIN + 1, 0, LOG2R, BEAT_SAMPLES, 0, 1);
+    int unsigned entries[];
+    desc.use_table = 1;
+    desc.len = OFFSET_MAX + desc.tout + ROWS - 1;
+    desc.in_pitch = (longint'(desc.len) * 2 + 63) / 64 * 64;
+    entries = new[1 << desc.c];
+    foreach (entries[r])
+    entries[r] = (r < ROWS) ? rnd.range(OFFSET_MAX - 2 * BEAT_SAMPLES, OFFSET_MAX - 1)
+        : rnd.range(OFFSET_MAX - 2 * BEAT_SAMPLES, OFFSET_MAX);
+    entries[ROWS+rnd.range(0, ROWS-1)] = OFFSET_MAX;
+    edge_fit = window_job("window ends at the row's end", desc, entries);
+    require(edge_fit.model.status == RSY_DD_ST_OK, "the window at the row's end is not OK");
+    desc.len--;
+    desc.tag = rnd.next();
+    edge_past = window_job("window one past the row's end", desc, entries);
+    require(edge_past.model.range_group == 1, $sformatf(
+            "one past the row's end gives RANGE in super-group %0d", edge_past.model.range_group));
+    jobs.push_back(edge_fit);
+    jobs.push_back(edge_past);
+  end
+  post_all(jobs);
+  finish_jobs();
+  foreach (jobs[j])
+  require(jobs[j].status == jobs[j].model.status, $sformatf("%0s completed with status %0d",
+                                                            jobs[j].name, jobs[j].status));
+endtask
+
+// unlisted descriptor bits, and TABLE_BASE unaligned without Table
+task automatic test_spare_bits();
+  rsy_dd_desc_t full;
+  bit [511:0] listed;
+  rsy_dd_job jobs[$];
+  full = '{default: 0};
+  full.in_base = '1;
+  full.out_base = '1;
+  full.table_base = '1;
+  full.in_pitch = '1;
+  full.out_pitch = '1;
+  full.len = '1;
+  full.tout = '1;
+  full.c = '1;
+  full.s = '1;
+  full.k = '1;
+  full.shift = '1;
+  full.narrow = 1;
+  full.use_table = 1;
+  full.tag = '1;
+  listed = rsy_dd_desc_encode(full);
+  busy_memory();
+  start_engine(4);
+  for (int unsigned n = 0; n < 6; n++) begin
+    int unsigned k = (n % LOG2R) + 1;
+    rsy_dd_job job;
+    if (n % 3 == 2) begin
+      int unsigned rows[][];
+      int unsigned entries[];
+      rsy_dd_desc_t desc = shape(C_MIN + 1, 0, k, 2 * BEAT_SAMPLES, n % 2, k);
+      desc.use_table = 1;
+      desc.len += BEAT_SAMPLES;
+      desc.in_pitch = (longint'(desc.len) * (desc.narrow ? 1 : 2) + 63) / 64 * 64;
+      entries = new[1 << desc.c];
+      foreach (entries[r]) entries[r] = rnd.range(0, BEAT_SAMPLES);
+      random_rows(1 << desc.c, desc.len, 0, desc.narrow ? 255 : 65535, rows);
+      job = place($sformatf("spare bits %0d, table", n), desc, rows, entries);
+    end else begin
+      rsy_dd_desc_t desc = shape(C_MIN + 1, n % 2, k, 2 * BEAT_SAMPLES, n % 2, k);
+      desc.table_base = host.allocate(4096, 4096, 2 * rnd.range(1, 31) + 1);
+      job = random_job($sformatf("spare bits %0d, odd TABLE_BASE", n), desc);
+    end
+    require(job.model.rule == 0, $sformatf("%0s breaks rule %0d", job.name, job.model.rule));
+    if (n < 3) job.words |= ~listed;
+    else for (int w = 0; w < 16; w++) job.words[32*w+:32] |= rnd.next() & ~listed[32*w+:32];
+    jobs.push_back(job);
+  end
+  post_all(jobs);
+  finish_jobs();
+endtask
+
+// pitches near 4 GB and high bases
+task automatic test_wide_pitches();
+  rsy_dd_job jobs[$];
+  busy_memory();
+  start_engine(4);
+  for (int unsigned n = 0; n < 3; n++) begin
+    int unsigned k = (n == 0) ? LOG2R : n;
+    rsy_dd_desc_t desc = shape(C_MIN, (n == 2) ? 1 : 0, k, 2 * BEAT_SAMPLES, n == 1, k);
+    longint unsigned channels = 64'd1 << desc.c;
+    desc.in_pitch = 64'hffff_ffc0;
+    desc.out_pitch = (n == 1) ? 64'h8000_0040 : 64'hffff_ffc0;
+    if (n == 2) begin
+      desc.in_base = 64'hf0_0000_0000 - channels * desc.in_pitch + 64 * (channels / 2);
+      desc.out_base = 64'hff_0000_0000 - channels * desc.out_pitch;
+    end else begin
+      // later rows cross a 4 GB boundary
+      desc.in_base = host.allocate(channels * 64'h1_0000_0000, 64'h1_0000_0000,
+                                   64 * (channels / 2));
+      desc.out_base = host.allocate(channels * 64'h1_0000_0000, 64'h1_0000_0000, 64);
+    end
+    jobs.push_back(random_job($sformatf("pitches 0x%0h and 0x%0h", desc.in_pitch,
+                                        desc.out_pitch), desc));
+  end
+  post_all(jobs);
+  finish_jobs();
+endtask
+
+// full-scale samples outside the windows. In-window sums never saturate, so a sample taken
+// from outside a window, or a saturation counted on a dropped pair past T_out, shows.
+task automatic test_outside_windows();
+  rsy_dd_job jobs[$];
+  busy_memory();
+  start_engine(5);
+  for (int narrow = 0; narrow < 2; narrow++)
+  for (int unsigned k = 1; k <= LOG2R; k++)
+  for (int use_table = 0; use_table < 2; use_table++) begin
+    int unsigned c = C_MIN + 1;
+    int unsigned full = narrow ? 255 : 65535;
+    int unsigned high = (65535 >> k) < full ? (65535 >> k) : full;
+    int unsigned room = 3 * BEAT_SAMPLES + 5;
+    rsy_dd_desc_t desc = shape(c, use_table ? 0 : c - k, k, BEAT_SAMPLES, narrow, 0);
+    rsy_dd_ref_job layout;
+    int unsigned rows[][];
+    int unsigned entries[];
+    rsy_dd_job job;
+    if (use_table) begin
+      desc.use_table = 1;
+      desc.len += room;
+      entries = new[1 << c];
+      foreach (entries[r]) entries[r] = rnd.range(0, room);
+    end
+    desc.in_pitch = (longint'(desc.len) * (narrow ? 1 : 2) + 63) / 64 * 64 + 64;
+    layout = new(desc);
+    if (use_table) layout.set_offsets(entries);
+
+    // whole pitch at full scale
+    random_rows(1 << c, desc.in_pitch / (narrow ? 1 : 2), full, full, rows);
+    for (int unsigned g = 0; g < ((1 << c) >> k); g++)
+    for (int unsigned i = 0; i < (1 << k); i++) begin
+      int unsigned row = layout.input_row(g, i);
+      longint unsigned start = layout.window_start(g, i);
+      for (int unsigned t = 0; t < layout.window(); t++) rows[row][start+t] = rnd.range(0, high);
+    end
+    job = place($sformatf("%0s k %0d %0s", narrow ? "narrow" : "wide", k,
+                          use_table ? "table" : "i*j"), desc, rows, entries);
+    require(job.model.status == RSY_DD_ST_OK && job.model.saturated() == 0, $sformatf(
+            "%0s: status %0d, %0d saturated in the model", job.name, job.model.status,
+            job.model.saturated()));
+    jobs.push_back(job);
+  end
+  post_all(jobs);
+  finish_jobs();
+endtask
+
 task automatic run_tests(string name, output bit handled);
   handled = 1;
   case (name)
@@ -742,6 +1069,12 @@ task automatic run_tests(string name, output bit handled);
     "throughput_narrow_stall": test_throughput(name, 1, 25, 0.90);
     "start_gap": test_start_gap(0);
     "start_gap_table": test_start_gap(1);
+    "throughput_table": test_throughput_table(0);
+    "throughput_table_behind": test_throughput_table(1);
+    "row_length_max": test_row_length_max();
+    "spare_bits": test_spare_bits();
+    "wide_pitches": test_wide_pitches();
+    "outside_windows": test_outside_windows();
     default: handled = 0;
   endcase
 endtask
