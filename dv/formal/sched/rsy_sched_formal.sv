@@ -24,7 +24,8 @@ module rsy_sched_formal (
   cand_job_done,
   lkp_charge_valid,
   lkp_charge_slot,
-  lkp_charge_cycles
+  lkp_charge_cycles,
+  charge_watch
 );
   `include "rsy_params.vh"
 
@@ -64,6 +65,7 @@ module rsy_sched_formal (
   input wire lkp_charge_valid;
   input wire lkp_charge_slot;
   input wire [RSY_CHARGE_W-1:0] lkp_charge_cycles;
+  input wire charge_watch;
 
   wire [QN-1:0] sched_q_idle;
   wire [QN-1:0] sched_q_busy;
@@ -207,7 +209,8 @@ module rsy_sched_formal (
       for (p = 0; p < JS; p = p + 1) begin
         if (sched_disp_valid && sched_disp_slot == p) begin
           done_seen_q[p] <= 1'b0;
-          charged_q[p] <= 1'b0;
+          // a charge in the dispatch cycle belongs to the job just dispatched
+          charged_q[p] <= lkp_charge_valid && lkp_charge_slot == p;
         end else begin
           if (cand_job_done[p]) begin
             done_seen_q[p] <= 1'b1;
@@ -471,6 +474,165 @@ module rsy_sched_formal (
       cover (eligible[1] && wait_q[1] != 8'd0 && dut.u_drr.disp_cancel);
       cover (eligible[1] && wait_q[1] != 8'd0 && dut.q_desc_halt[2]);
       cover (eligible[1] && wait_q[1] != 8'd0 && dut.q_deficit[DW-1]);
+    end
+  end
+`elsif RSY_FORMAL_CHARGE
+  localparam CW = RSY_CHARGE_W;
+  localparam LW = DW / 2;
+  localparam ENTRY_WAIT = 7;
+  localparam APPLY_WAIT = 4;
+  localparam [DW-1:0] DEFICIT_MIN = {1'b1, {(DW - 1) {1'b0}}};
+  localparam WATCH_IDLE = 3'd0;
+  localparam WATCH_ENTRY = 3'd1;
+  localparam WATCH_APPLY = 3'd2;
+  localparam WATCH_WRITE = 3'd3;
+  localparam WATCH_STORED = 3'd4;
+
+  // The charge issued in a cycle with charge_watch high, while no other is followed, is
+  // followed through the slot entry, the apply stage and the write stage into its queue's
+  // deficit. charge_watch is free, so the properties hold for every charge.
+  reg [2:0] watch_state_q;
+  reg watch_slot_q;
+  reg [QW-1:0] watch_queue_q;
+  reg [QN-1:0] watch_select_q;
+  reg [CW-1:0] watch_cycles_q;
+  reg [DW-1:0] watch_before_q;
+  reg [LW:0] watch_low_q;
+  reg [DW-1:0] watch_result_q;
+  reg [2:0] owed_q;
+  reg [7:0] entry_wait_q[0:JS-1];
+  reg [7:0] apply_wait_q;
+
+  wire [QW-1:0] charge_owner;
+  wire [DW-1:0] watch_deficit;
+  wire [DW+1:0] watch_diff;
+  wire [DW-1:0] watch_result;
+  wire [QN-1:0] visit_write;
+  wire [2:0] held;
+
+  assign charge_owner = sched_slot_queue[lkp_charge_slot*QW+:QW];
+  assign watch_deficit = dut.q_deficit[watch_queue_q*DW+:DW];
+  assign watch_diff = {{2{watch_deficit[DW-1]}}, watch_deficit} - {{(DW + 2 - CW) {1'b0}}, watch_cycles_q};
+  assign watch_result = (watch_diff[DW+1:DW-1] == 3'b000 || watch_diff[DW+1:DW-1] == 3'b111)
+                      ? watch_diff[DW-1:0] : DEFICIT_MIN;
+  assign visit_write = ((dut.u_drr.v2_valid_q && !dut.u_drr.v2_take) ? dut.u_drr.v2_select_q : {QN{1'b0}}) |
+                       (dut.u_drr.disp_commit ? dut.u_drr.d_select_q : {QN{1'b0}});
+  assign held = {2'd0, dut.u_drr.pend_valid_q[0]} + {2'd0, dut.u_drr.pend_valid_q[1]} +
+                {2'd0, dut.u_drr.apply_valid_q} + {2'd0, dut.u_drr.write_valid_q};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watch_state_q <= WATCH_IDLE;
+      watch_slot_q <= 1'b0;
+      watch_queue_q <= {QW{1'b0}};
+      watch_select_q <= {QN{1'b0}};
+      watch_cycles_q <= {CW{1'b0}};
+      watch_before_q <= {DW{1'b0}};
+      watch_low_q <= {(LW + 1) {1'b0}};
+      watch_result_q <= {DW{1'b0}};
+      owed_q <= 3'd0;
+      entry_wait_q[0] <= 8'd0;
+      entry_wait_q[1] <= 8'd0;
+      apply_wait_q <= 8'd0;
+    end else begin
+      owed_q <= owed_q + {2'd0, lkp_charge_valid} - {2'd0, dut.u_drr.write_valid_q};
+
+      // cycles a slot's charge has waited for the apply stage, and the apply stage for its queue
+      for (p = 0; p < JS; p = p + 1) begin
+        if (!dut.u_drr.pend_valid_q[p] || (dut.u_drr.pick_load && dut.u_drr.pick_slot == p)) begin
+          entry_wait_q[p] <= 8'd0;
+        end else if (entry_wait_q[p] != 8'hff) begin
+          entry_wait_q[p] <= entry_wait_q[p] + 8'd1;
+        end
+      end
+      if (!dut.u_drr.apply_valid_q || dut.u_drr.apply_valid) begin
+        apply_wait_q <= 8'd0;
+      end else if (apply_wait_q != 8'hff) begin
+        apply_wait_q <= apply_wait_q + 8'd1;
+      end
+
+      case (watch_state_q)
+        WATCH_IDLE: begin
+          if (lkp_charge_valid && charge_watch) begin
+            watch_state_q <= WATCH_ENTRY;
+            watch_slot_q <= lkp_charge_slot;
+            watch_queue_q <= charge_owner;
+            watch_select_q <= {{(QN - 1) {1'b0}}, 1'b1} << charge_owner;
+            watch_cycles_q <= lkp_charge_cycles;
+          end
+        end
+        WATCH_ENTRY: begin
+          if (dut.u_drr.pick_load && dut.u_drr.pick_slot == watch_slot_q) begin
+            watch_state_q <= WATCH_APPLY;
+          end
+        end
+        WATCH_APPLY: begin
+          if (dut.u_drr.apply_valid) begin
+            watch_state_q <= WATCH_WRITE;
+            watch_before_q <= watch_deficit;
+            watch_low_q <= {1'b0, watch_deficit[LW-1:0]} - {1'b0, watch_cycles_q[LW-1:0]};
+            watch_result_q <= watch_result;
+          end
+        end
+        WATCH_WRITE: begin
+          watch_state_q <= WATCH_STORED;
+        end
+        default: begin
+          watch_state_q <= WATCH_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // The path properties are proved by sched_charge*.sby and taken as given by
+  // sched_charge_value*.sby, which proves the arithmetic by induction.
+`ifdef RSY_FORMAL_CHARGE_VALUE
+`define RSY_CHARGE_PATH assume
+`else
+`define RSY_CHARGE_PATH assert
+`endif
+
+  always @(*) begin
+    if (rst_n) begin
+      assert (watch_state_q == WATCH_IDLE ||
+              watch_select_q == ({{(QN - 1) {1'b0}}, 1'b1} << watch_queue_q));
+
+      // no charge replaced, none lost or written twice, each on its own queue
+      `RSY_CHARGE_PATH (!(lkp_charge_valid && dut.u_drr.pend_valid_q[lkp_charge_slot] &&
+                          !(dut.u_drr.pick_load && dut.u_drr.pick_slot == lkp_charge_slot)));
+      `RSY_CHARGE_PATH (owed_q == held);
+      if (watch_state_q == WATCH_ENTRY) begin
+        `RSY_CHARGE_PATH (dut.u_drr.pend_valid_q[watch_slot_q] &&
+                          dut.u_drr.pend_queue_q[watch_slot_q*QW+:QW] == watch_queue_q &&
+                          dut.u_drr.pend_cycles_q[watch_slot_q*CW+:CW] == watch_cycles_q);
+      end
+      if (watch_state_q == WATCH_APPLY) begin
+        `RSY_CHARGE_PATH (dut.u_drr.apply_valid_q && dut.u_drr.apply_select_q == watch_select_q &&
+                          dut.u_drr.apply_cycles_q == watch_cycles_q);
+        `RSY_CHARGE_PATH (!dut.u_drr.apply_valid || (visit_write & watch_select_q) == {QN{1'b0}});
+      end
+      if (watch_state_q == WATCH_WRITE) begin
+        `RSY_CHARGE_PATH (dut.u_drr.write_valid_q && dut.u_drr.write_select_q == watch_select_q);
+        `RSY_CHARGE_PATH ((visit_write & watch_select_q) == {QN{1'b0}});
+      end
+
+      // bounded waits
+      `RSY_CHARGE_PATH (entry_wait_q[0] <= ENTRY_WAIT && entry_wait_q[1] <= ENTRY_WAIT);
+      `RSY_CHARGE_PATH (apply_wait_q <= APPLY_WAIT);
+
+`ifdef RSY_FORMAL_CHARGE_VALUE
+      // the write stage holds the deficit read at the apply and the charge, split after bit
+      // LW, and the deficit then holds their saturated difference
+      if (watch_state_q == WATCH_WRITE) begin
+        assert (dut.u_drr.write_high_q == watch_before_q[DW-1:LW] &&
+                dut.u_drr.write_cycles_q == watch_cycles_q[CW-1:LW] &&
+                {dut.u_drr.write_borrow_q, dut.u_drr.write_low_q} == watch_low_q);
+        assert (dut.u_drr.write_value == watch_result_q);
+      end
+      if (watch_state_q == WATCH_STORED) begin
+        assert (watch_deficit == watch_result_q);
+      end
+`endif
     end
   end
 `else
