@@ -874,6 +874,204 @@ task automatic test_random_start();
   finish_jobs();
 endtask
 
+// error responses on reads that an abort dropped
+
+function automatic bit read_open(bit [6:0] id);
+  foreach (u_hbm.reads[i]) if (u_hbm.reads[i].id == id) return 1;
+  return 0;
+endfunction
+
+task automatic test_abort_dropped_reads();
+  rsy_dd_job first;
+  rsy_dd_job lead;
+  rsy_dd_job held;
+  bit [31:0] value;
+  bit open;
+  slow_memory();
+  host.setup_ring(3);
+
+  // descriptor read open at the abort
+  first = random_job("descriptor read open at the abort", shape(LOG2R + 1, 0, LOG2R,
+                                                                 2 * BEAT_SAMPLES, 0, 1));
+  host.post_descriptor(first);
+  u_hbm.inject_read_error(1, SLVERR, -1, RSY_DD_DESC_ID, RSY_DD_DESC_ID, first.slot,
+                          first.slot + 64);
+  host.enable(1);
+  while (monitor.descriptor_reads == 0) @(posedge clk);
+  host.write_ok(RSY_DD_REG_CTRL, 1 << RSY_DD_CTRL_ABORT);
+  open = read_open(RSY_DD_DESC_ID);
+  require(open, "the descriptor read returned before the abort");
+  wait_status(RSY_DD_STS_ABORT_DONE, 1, "abort with a descriptor read open");
+  require(u_hbm.injected_errors == 1, "the descriptor read error was not injected");
+  host.read_ok(RSY_DD_REG_STATUS, value);
+  require(!value[RSY_DD_STS_HALT_DESC], $sformatf(
+          "STATUS 0x%02h: a dropped descriptor read halted the ring", value));
+  host.read_ok(RSY_DD_REG_IRQ_STATUS, value);
+  require(value[3:0] == 1 << RSY_DD_IRQ_ABORT_DONE, $sformatf("IRQ_STATUS 0x%0h after the abort",
+                                                              value));
+  host.write_ok(RSY_DD_REG_IRQ_STATUS, value);
+  host.enable(1);
+  host.wait_completion(first);
+
+  // held job's table burst open at the abort
+  lead = random_job("lead at the abort", shape(LOG2R + 2, 0, LOG2R, 16 * BEAT_SAMPLES, 0, 2));
+  held = table_job("held with its table read open", LOG2R + 1, 2 * BEAT_SAMPLES);
+  lead.allowed_status = (1 << RSY_DD_ST_OK) | (1 << RSY_DD_ST_ABORTED);
+  u_hbm.inject_read_error(1, DECERR, -1, RSY_DD_TABLE_ID, RSY_DD_TABLE_ID, held.desc.table_base,
+                          held.desc.table_base + held.table_bytes());
+  host.post_descriptor(lead, 0);
+  host.post_descriptor(held, 0);
+  host.ring_doorbell();
+  while (!held.table_read_seen && !lead.record_offered) @(posedge clk);
+  require(held.table_read_seen, "the held job's table was not read while the lead ran");
+  host.write_ok(RSY_DD_REG_CTRL, 1 << RSY_DD_CTRL_ABORT);
+  open = read_open(RSY_DD_TABLE_ID);
+  require(open, "the held job's table burst returned before the abort");
+  wait_status(RSY_DD_STS_ABORT_DONE, 1, "abort with a table read open");
+  require(u_hbm.injected_errors == 2, "the table read error was not injected");
+  host.read_ok(RSY_DD_REG_STATUS, value);
+  require(!value[RSY_DD_STS_HALT_DESC] && !value[RSY_DD_STS_HALT_COMPLETION], $sformatf(
+          "STATUS 0x%02h after the abort", value));
+
+  // fetched and read again
+  held.table_reads.delete();
+  host.enable(1);
+  finish_jobs();
+  require(held.status == RSY_DD_ST_OK, "the held job failed after its table read was dropped");
+  $display("%0s: lead completed with status %0d, held job %0d", test_name, lead.status,
+           held.status);
+endtask
+
+// status priority, from the stop events the units report for the running job
+localparam int unsigned EVENT_READ = 0;
+localparam int unsigned EVENT_RANGE = 1;
+localparam int unsigned EVENT_WRITE = 2;
+
+bit priority_watch = 0;
+bit [2:0] stop_events = 0;
+int unsigned event_mixes[8];
+
+always @(posedge clk) begin
+  if (in_reset || u_dut.job_start === 1'b1) begin
+    stop_events = 0;
+  end else begin
+    if (u_dut.rtn_row_error === 1'b1 || u_dut.fetch_table_error === 1'b1)
+      stop_events[EVENT_READ] = 1;
+    if (u_dut.fetch_range === 1'b1) stop_events[EVENT_RANGE] = 1;
+    if (u_dut.out_write_error === 1'b1) stop_events[EVENT_WRITE] = 1;
+    if (priority_watch && host.verbose > 0 && (u_dut.rtn_row_error === 1'b1
+        || u_dut.fetch_range === 1'b1 || u_dut.out_write_error === 1'b1 || u_dut.job_stop === 1'b1
+        && stop_events == 0))
+      $display("[%0d] stop events %b, job_stop %b, %0d output bursts", cycles, stop_events,
+               u_dut.job_stop, monitor.order.size() > 0 ? monitor.order[0].out_bursts.size() : 0);
+  end
+  if (!in_reset && priority_watch && u_dut.out_record_offer === 1'b1 && monitor.order.size() > 0
+      && monitor.order[0].model.rule == 0) begin
+    automatic int unsigned status = stop_events[EVENT_READ] ? RSY_DD_ST_READ_ERROR
+        : stop_events[EVENT_RANGE] ? RSY_DD_ST_RANGE
+        : stop_events[EVENT_WRITE] ? RSY_DD_ST_WRITE_ERROR : RSY_DD_ST_OK;
+    monitor.order[0].allowed_status = 8'(1) << status;
+    event_mixes[stop_events]++;
+    if (host.verbose > 0)
+      $display("[%0d] %0s: stop events %b, status %0d expected", cycles, monitor.order[0].name,
+               stop_events, status);
+  end
+end
+
+// a table job of 2^extra super-groups with RANGE in range_group, none if negative
+function automatic rsy_dd_job stop_job(string name, int unsigned extra, int unsigned tout,
+                                       int range_group);
+  int unsigned room = 8;
+  rsy_dd_desc_t desc = shape(LOG2R + extra, 0, LOG2R, tout, 0, 1);
+  int unsigned rows[][];
+  int unsigned entries[];
+  desc.len += room;
+  desc.in_pitch = (longint'(desc.len) * 2 + 63) / 64 * 64;
+  desc.use_table = 1;
+  entries = new[1 << desc.c];
+  foreach (entries[r]) entries[r] = rnd.range(0, room);
+  if (range_group >= 0) entries[range_group*ROWS+rnd.range(0, ROWS-1)] = room + 1;
+  random_rows(1 << desc.c, desc.len, 0, 65535, rows);
+  return place(name, desc, rows, entries);
+endfunction
+
+// the rows of super-group q
+function automatic longint unsigned group_rows(rsy_dd_job job, int unsigned q);
+  return job.desc.in_base + longint'(q) * ROWS * job.desc.in_pitch;
+endfunction
+
+task automatic wait_event(int unsigned event_bit, rsy_dd_job job, int unsigned limit = 5000);
+  longint unsigned start = cycles;
+  while (!stop_events[event_bit] && !job.record_offered && cycles - start < limit) @(posedge clk);
+endtask
+
+task automatic wait_output(rsy_dd_job job, int unsigned count, int unsigned limit = 5000);
+  longint unsigned start = cycles;
+  while (job.out_bursts.size() < count && !job.record_offered && cycles - start < limit)
+    @(posedge clk);
+endtask
+
+task automatic wait_injected(rsy_dd_job job, longint unsigned count, int unsigned limit = 5000);
+  longint unsigned start = cycles;
+  while (u_hbm.injected_errors == count && !job.record_offered && cycles - start < limit)
+    @(posedge clk);
+endtask
+
+// pairs of stop events in one job, ordered by holding back R or W beats. The walker checks
+// RANGE well ahead of the output path, so a job stopped by RANGE has had no output burst to
+// fail in the cases tried, and RANGE with a write error is not made here.
+task automatic test_status_priority();
+  rsy_dd_job jobs[$];
+  busy_memory();
+  u_hbm.set_ready(100, 100, 100);
+  start_engine(4);
+  priority_watch = 1;
+  for (int unsigned round = 0; round < 2; round++) begin
+    rsy_dd_job job;
+    longint unsigned injected;
+
+    // RANGE, then a read error on a burst whose R beats were held
+    job = stop_job($sformatf("RANGE, then read error %0d", round), 3, 2 * BEAT_SAMPLES, 2 + round);
+    injected = u_hbm.injected_errors;
+    u_hbm.inject_read_error(1, DECERR, -1, 0, RSY_DD_RD_TAGS - 1, group_rows(job, 1),
+                            group_rows(job, 2));
+    host.post_descriptor(job);
+    wait_injected(job, injected);
+    u_hbm.stall_reads(600);
+    wait_event(EVENT_RANGE, job, 600);
+    host.wait_completion(job);
+
+    // a write error on a burst whose W beats are held, then a read error on held R beats
+    job = stop_job($sformatf("write error, then read error %0d", round), 4, 16 * BEAT_SAMPLES,
+                   -1);
+    injected = u_hbm.injected_errors;
+    u_hbm.inject_write_error(1 + round, DECERR, job.desc.out_base,
+                             job.desc.out_base + output_bytes(job.desc));
+    host.post_descriptor(job);
+    wait_output(job, 1 + round);
+    u_hbm.set_ready(100, 100, 0);
+    wait_injected(job, injected);
+    injected = u_hbm.injected_errors;
+    u_hbm.inject_read_error(1, SLVERR, -1, 0, RSY_DD_RD_TAGS - 1, job.desc.in_base,
+                            job.desc.in_base + input_bytes(job.desc));
+    wait_injected(job, injected);
+    u_hbm.stall_reads(200);
+    wait_event(EVENT_READ, job);
+    u_hbm.set_ready(100, 100, 100);
+    host.wait_completion(job);
+    u_hbm.clear_injections();
+  end
+  jobs.push_back(random_job("after", shape(LOG2R + 1, 0, LOG2R, 2 * BEAT_SAMPLES, 0, 1)));
+  post_all(jobs);
+  finish_jobs();
+  priority_watch = 0;
+  $display("%0s: jobs by stop events: %0d none, %0d read, %0d RANGE, %0d write", test_name,
+           event_mixes[0], event_mixes[1], event_mixes[2], event_mixes[4]);
+  $display("%0s: %0d read and RANGE, %0d read and write, %0d RANGE and write, %0d all three",
+           test_name, event_mixes[3], event_mixes[5], event_mixes[6], event_mixes[7]);
+  require(event_mixes[3] == 2 && event_mixes[5] == 2, "a pair of stop events did not meet");
+endtask
+
 task automatic run_error_tests(input string name, output bit handled);
   handled = 1;
   case (name)
@@ -885,6 +1083,8 @@ task automatic run_error_tests(input string name, output bit handled);
     "abort_sweep": test_abort_sweep();
     "reset_traffic": test_reset_traffic();
     "random_start": test_random_start();
+    "abort_dropped_reads": test_abort_dropped_reads();
+    "status_priority": test_status_priority();
     default: handled = 0;
   endcase
 endtask

@@ -490,6 +490,314 @@ task automatic test_counter_carry();
   require(job.status == RSY_DD_ST_OK && running.status == RSY_DD_ST_OK, "a job failed");
 endtask
 
+// 64-bit wrap from presets near all ones
+task automatic test_counter_wrap();
+  rsy_dd_job job;
+  rsy_dd_desc_t desc;
+  int unsigned rows[][];
+  longint unsigned out_base = 64'hffff_ffff_ffff_ffff - DD_S;
+  longint unsigned sat_base = 64'hffff_ffff_ffff_ffff;
+  longint unsigned busy_base = 64'hffff_ffff_ffff_ffff - 64;
+  longint unsigned ring_base = 64'hffff_ffff_ffff_ffff;
+  longint unsigned wait_base = 64'hffff_ffff_ffff_ffff;
+  longint unsigned beats_before;
+  busy_memory();
+  u_hbm.set_ready(80, 30, 30);
+  start_engine(3);
+  host.idle(10);
+
+  // idle, so no event is on its way into a counter
+  @(negedge clk);
+  u_dut.u_regs.u_out_samples.high_q = out_base[63:32];
+  u_dut.u_regs.u_out_samples.low_q = out_base[31:0];
+  u_dut.u_regs.u_sat_samples.high_q = sat_base[63:32];
+  u_dut.u_regs.u_sat_samples.low_q = sat_base[31:0];
+  u_dut.u_regs.u_busy.high_q = busy_base[63:32];
+  u_dut.u_regs.u_busy.low_q = busy_base[31:0];
+  u_dut.u_regs.u_wait_ring.high_q = ring_base[63:32];
+  u_dut.u_regs.u_wait_ring.low_q = ring_base[31:0];
+  u_dut.u_regs.u_wait_out.high_q = wait_base[63:32];
+  u_dut.u_regs.u_wait_out.low_q = wait_base[31:0];
+  busy_base -= busy_count;
+  ring_base -= wait_ring_count;
+  wait_base -= wait_out_count;
+  beats_before = monitor.out_w_beats;
+
+  desc = shape(LOG2R + 1, 0, LOG2R, 4 * BEAT_SAMPLES, 0, 0);
+  random_rows(1 << desc.c, desc.len, (65536 >> LOG2R) - 100, (65536 >> LOG2R) + 100, rows);
+  job = place("wrap", desc, rows, no_entries);
+  require(job.model.saturated() > 0, "the wrap job does not saturate");
+  host.post_descriptor(job);
+  host.wait_completion(job);
+  host.idle(20);
+  require(job.status == RSY_DD_ST_OK, "the wrap job failed");
+  require(out_base + (monitor.out_w_beats - beats_before) * DD_S < out_base
+          && sat_base + job.model.saturated() < sat_base && busy_base + busy_count < busy_base
+          && ring_base + wait_ring_count < ring_base && wait_base + wait_out_count < wait_base,
+          "a counter did not reach its wrap");
+  expect_counter(RSY_DD_REG_OUT_SAMPLES_LO, out_base + (monitor.out_w_beats - beats_before) * DD_S,
+                 "OUT_SAMPLES across the wrap");
+  expect_counter(RSY_DD_REG_SAT_SAMPLES_LO, sat_base + job.model.saturated(),
+                 "SAT_SAMPLES across the wrap");
+  expect_counter(RSY_DD_REG_BUSY_LO, busy_base + busy_count, "BUSY across the wrap");
+  expect_counter(RSY_DD_REG_WAIT_RING_LO, ring_base + wait_ring_count, "WAIT_RING across the wrap");
+  expect_counter(RSY_DD_REG_WAIT_OUT_LO, wait_base + wait_out_count, "WAIT_OUT across the wrap");
+endtask
+
+// descriptor reads in ring order. The engine holds one descriptor besides the running job, so
+// index n is read only after the record B of index n - 2.
+bit fetch_watch = 0;
+bit [15:0] fetch_index;
+longint unsigned fetch_reads;
+longint unsigned fetch_completions;
+bit fetch_waiting = 0;
+
+always @(posedge clk) begin
+  if (in_reset || !fetch_watch) begin
+    fetch_waiting = 0;
+  end else begin
+    if (axi_arvalid === 1'b1 && !fetch_waiting && axi_arid == RSY_DD_DESC_ID) begin
+      automatic longint unsigned slot = host.desc_base
+          + 64 * (fetch_index % (1 << host.desc_size_log2));
+      if (axi_araddr != slot)
+        fail($sformatf("descriptor read 0x%0h, index %0d is at 0x%0h", axi_araddr, fetch_index,
+                       slot));
+      if (fetch_reads > monitor.completions - fetch_completions + 1)
+        fail($sformatf("descriptor of index %0d read with %0d records acknowledged since index %0d",
+                       fetch_index, monitor.completions - fetch_completions,
+                       fetch_index - fetch_reads));
+      fetch_index++;
+      fetch_reads++;
+    end
+    fetch_waiting = axi_arvalid === 1'b1 && axi_arready !== 1'b1;
+  end
+end
+
+task automatic start_fetch_watch();
+  fetch_index = host.tail;
+  fetch_reads = 0;
+  fetch_completions = monitor.completions;
+  fetch_watch = 1;
+endtask
+
+// AXI request cycles
+longint unsigned request_cycles = 0;
+
+always @(posedge clk)
+  if (!in_reset && (axi_arvalid === 1'b1 || axi_awvalid === 1'b1 || axi_wvalid === 1'b1))
+    request_cycles++;
+
+// ENABLE gating fetch and start
+task automatic test_enable_gate();
+  rsy_dd_job jobs[$];
+  longint unsigned cleared;
+  longint unsigned requests;
+  busy_memory();
+  host.setup_ring(3);
+  start_fetch_watch();
+  for (int n = 0; n < 6; n++)
+  if (n % 2) jobs.push_back(table_job($sformatf("job %0d, table", n), LOG2R + 1, 2 * BEAT_SAMPLES));
+  else jobs.push_back(random_job($sformatf("job %0d", n), shape(LOG2R + 1, 0, LOG2R,
+                                                                 4 * BEAT_SAMPLES, 0, 2)));
+  requests = request_cycles;
+  post_all(jobs);
+  host.idle(2000);
+  require(request_cycles == requests, $sformatf("%0d cycles of AXI requests before ENABLE",
+                                                request_cycles - requests));
+  host.read_expect(RSY_DD_REG_STATUS, 1 << RSY_DD_STS_IDLE, "STATUS with jobs posted, no ENABLE");
+  host.read_expect(RSY_DD_REG_DESC_HEAD, 0, "DESC_HEAD with jobs posted, no ENABLE");
+
+  host.enable(1);
+  while (!jobs[1].row_read_seen) @(posedge clk);
+  host.enable(0);
+  cleared = cycles;
+  host.wait_completion(jobs[1]);
+  host.idle(3000);
+  require(!jobs[2].row_read_seen && !jobs[2].record_offered, "a job started with ENABLE clear");
+  foreach (desc_offers[i])
+  require(desc_offers[i] <= cleared + 2, $sformatf(
+          "descriptor read offered %0d cycles after ENABLE was cleared", desc_offers[i] - cleared));
+  wait_status(RSY_DD_STS_IDLE, 1, "ENABLE clear after a job");
+  host.read_expect(RSY_DD_REG_DESC_HEAD, 2, "DESC_HEAD with ENABLE clear");
+  host.read_expect(RSY_DD_REG_JOBS, 2, "JOBS with ENABLE clear");
+
+  host.enable(1);
+  finish_jobs();
+  fetch_watch = 0;
+endtask
+
+// ring index wrap
+function automatic rsy_dd_job wrap_job(longint unsigned count, bit valid, rsy_dd_desc_t plain);
+  int unsigned rules[4] = '{3, 4, 6, 8};
+  rsy_dd_desc_t desc;
+  rsy_dd_job job;
+  if (valid) return random_job($sformatf("valid at count %0d", count), shape(C_MIN, 1, 2,
+                                                                             BEAT_SAMPLES, 0, 1));
+  desc = break_rule(plain, rules[count%4], (rules[count%4] == 3) ? 0 : int'((count / 4) % 2));
+  desc.tag = 32'(count);
+  job = new($sformatf("invalid at count %0d", count), desc);
+  return job;
+endfunction
+
+// valid jobs at the first count, at indices 0xffff, 0 and 2 after a full wrap, and at every
+// valid_every-th count
+task automatic run_ring_wrap(int unsigned ring_log2, longint unsigned total, bit full_wrap,
+                             int unsigned valid_every = 0);
+  rsy_dd_desc_t plain = shape(C_MIN, 0, 1, BEAT_SAMPLES, 0, 0);
+  rsy_dd_job valid[$];
+  longint unsigned posted = 0;
+  longint unsigned invalid_count = 0;
+  bit [15:0] last_head = 0;
+  bit head_wrapped = 0;
+  bit [31:0] value;
+  u_hbm.set_latency(2, 8);
+  u_hbm.set_r_stalls(0);
+  u_hbm.set_ready(100, 100, 100);
+  u_hbm.set_b_latency(2);
+  host.poll_cycles = 0;
+  watchdog_limit = cycles + 64 * total;
+  host.setup_ring(ring_log2);
+  host.enable(1);
+  start_fetch_watch();
+  plain.in_base = host.allocate(4096);
+  plain.out_base = host.allocate(4096);
+  while (posted < total || host.pending.size() > 0) begin
+    while (posted < total && host.in_flight() < (1 << ring_log2)) begin
+      bit wanted = posted == 0 || (full_wrap && (posted == 65535 || posted == 65536
+          || posted == 65538)) || (valid_every != 0 && posted % valid_every == 0);
+      rsy_dd_job job = wrap_job(posted, wanted, plain);
+      if (job.model.rule == 0) valid.push_back(job);
+      else invalid_count++;
+      host.post_descriptor(job, 0);
+      posted++;
+    end
+    if (host.rung_tail != host.tail) host.ring_doorbell();
+    host.service();
+    host.read_ok(RSY_DD_REG_DESC_HEAD, value);
+    if (value[15:0] < last_head) head_wrapped = 1;
+    last_head = value[15:0];
+    // drop checked jobs to save memory
+    if (host.completed.size() > 256) host.completed.delete();
+  end
+  host.final_checks();
+  require(host.jobs == total, $sformatf("%0d of %0d jobs checked", host.jobs, total));
+  foreach (valid[j])
+  require(valid[j].checked && valid[j].status == RSY_DD_ST_OK, $sformatf(
+          "%0s did not complete OK", valid[j].name));
+  if (full_wrap) begin
+    require(head_wrapped && host.head == 16'(total), $sformatf(
+            "DESC_HEAD %0d after %0d jobs, passed 0xffff %0b", host.head, total, head_wrapped));
+    host.read_expect(RSY_DD_REG_DESC_TAIL, 32'(16'(total)), "DESC_TAIL after the wrap");
+  end
+  fetch_watch = 0;
+  $display("%0s: %0d jobs through a ring of %0d, %0d invalid, %0d valid, in %0d cycles", test_name,
+           total, 1 << ring_log2, invalid_count, valid.size(), cycles);
+endtask
+
+// STATUS against the testbench's view, judged over the read's own cycles and the two before
+bit [15:0] busy_recent = 0;
+bit [15:0] idle_recent = 0;
+
+always @(posedge clk) begin
+  automatic bit busy = u_dut.job_active === 1'b1 || u_hbm.reads.size() > 0
+      || u_hbm.write_outstanding > 0;
+  busy_recent <= {busy_recent[14:0], busy};
+  idle_recent <= {idle_recent[14:0], !busy && u_dut.regs_enable !== 1'b1};
+end
+
+int unsigned status_polls[4];
+
+task automatic poll_status();
+  bit [31:0] status;
+  longint unsigned first = cycles;
+  int unsigned span;
+  bit [15:0] window;
+  host.read_ok(RSY_DD_REG_STATUS, status);
+  @(posedge clk);
+  #1;
+  span = cycles - first + 2;
+  window = (span >= 16) ? 16'hffff : (16'd1 << span) - 1;
+  if (status[RSY_DD_STS_BUSY] && (busy_recent & window) == 0)
+    fail($sformatf("STATUS 0x%02h busy with no job running and nothing open in cycles %0d to %0d",
+                   status, first - 2, cycles - 1));
+  if (!status[RSY_DD_STS_BUSY] && (~busy_recent & window) == 0)
+    fail($sformatf("STATUS 0x%02h not busy while a job ran or a transfer was open", status));
+  if (status[RSY_DD_STS_IDLE] && (idle_recent & window) == 0)
+    fail($sformatf("STATUS 0x%02h idle with ENABLE set or BUSY", status));
+  if (!status[RSY_DD_STS_IDLE] && (~idle_recent & window) == 0)
+    fail($sformatf("STATUS 0x%02h not idle with ENABLE and BUSY clear", status));
+  status_polls[{status[RSY_DD_STS_BUSY], u_dut.job_active === 1'b1}]++;
+endtask
+
+// slots overwritten once their jobs run
+task automatic scribble_slots(ref bit done);
+  bit scribbled[rsy_dd_job];
+  while (!done) begin
+    @(posedge clk);
+    if (monitor.order.size() > 0 && monitor.order[0].row_read_seen
+        && !monitor.order[0].record_offered && !scribbled.exists(monitor.order[0])) begin
+      rsy_dd_job job = monitor.order[0];
+      for (int w = 0; w < 12; w++) host.memory.write32(job.slot + 4 * w, rnd.next());
+      scribbled[job] = 1;
+    end
+  end
+  $display("%0s: %0d descriptor slots overwritten while their jobs ran", test_name,
+           scribbled.size());
+endtask
+
+task automatic test_status_busy();
+  rsy_dd_job jobs[$];
+  bit done = 0;
+  busy_memory();
+  host.setup_ring(4);
+  for (int n = 0; n < 12; n++) jobs.push_back(mixed_job($sformatf("job %0d", n)));
+  fork
+    while (!done) poll_status();
+    scribble_slots(done);
+    begin
+      host.idle(50);
+      post_all(jobs);
+      host.idle(50);
+      host.enable(1);
+      host.wait_all();
+
+      // abort with a table read open
+      jobs.delete();
+      jobs.push_back(random_job("lead", shape(LOG2R + 2, 0, LOG2R, 8 * BEAT_SAMPLES, 0, 2)));
+      jobs.push_back(table_job("held", LOG2R + 1, 2 * BEAT_SAMPLES));
+      jobs[0].allowed_status = (1 << RSY_DD_ST_OK) | (1 << RSY_DD_ST_ABORTED);
+      post_all(jobs, 1);
+      while (!jobs[1].table_read_seen && !jobs[0].record_offered) @(posedge clk);
+      host.write_ok(RSY_DD_REG_CTRL, 1 << RSY_DD_CTRL_ABORT);
+      wait_status(RSY_DD_STS_ABORT_DONE, 1, "abort");
+      jobs[1].table_reads.delete();
+      host.enable(1);
+      host.wait_all();
+      host.idle(100);
+      host.enable(0);
+      host.idle(100);
+      done = 1;
+    end
+  join
+
+  // read between descriptor and job start
+  host.enable(1);
+  for (int n = 0; n < 3; n++) begin
+    rsy_dd_job job = random_job($sformatf("validated %0d", n), shape(C_MIN, 0, 1, BEAT_SAMPLES, 0,
+                                                                     0));
+    host.post_descriptor(job);
+    while (!job.desc_returned) @(posedge clk);
+    repeat (2) @(posedge clk);
+    poll_status();
+    host.wait_completion(job);
+  end
+  finish_jobs();
+  $display("%0s: STATUS polls: %0d busy with a job, %0d busy without, %0d idle", test_name,
+           status_polls[3], status_polls[2], status_polls[0]);
+  require(status_polls[3] > 0 && status_polls[2] > 0 && status_polls[0] > 0,
+          "a kind of STATUS poll was never seen");
+endtask
+
 task automatic run_reg_tests(input string name, output bit handled);
   handled = 1;
   case (name)
@@ -498,6 +806,10 @@ task automatic run_reg_tests(input string name, output bit handled);
     "irq_clear": test_irq_clear();
     "counters": test_counters();
     "counter_carry": test_counter_carry();
+    "counter_wrap": test_counter_wrap();
+    "enable_gate": test_enable_gate();
+    "status_busy": test_status_busy();
+    "tail_wrap": run_ring_wrap(plusarg_int("RING_LOG2", 2), 65539, 1);
     default: handled = 0;
   endcase
 endtask

@@ -855,7 +855,8 @@ task automatic test_row_length_max();
     desc.use_table = 1;
     entries = new[1 << desc.c];
     foreach (entries[r])
-    entries[r] = rnd.percent(30) ? OFFSET_MAX : rnd.range(OFFSET_MAX - 3 * BEAT_SAMPLES, OFFSET_MAX);
+    entries[r] = rnd.percent(30) ? OFFSET_MAX
+        : rnd.range(OFFSET_MAX - 3 * BEAT_SAMPLES, OFFSET_MAX);
     job = window_job($sformatf("largest L, %0s, table", narrow ? "narrow" : "wide"), desc, entries);
     require(job.model.status == RSY_DD_ST_OK, "largest L with a table is not OK in the model");
     jobs.push_back(job);
