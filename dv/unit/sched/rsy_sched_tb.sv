@@ -822,8 +822,8 @@ module rsy_sched_tb;
   // of queue T and slot 1 job B of queue U, both queues draining with their next descriptor
   // held, so that only charges move their deficits. Queue R waits with job C, which the visits
   // reach last. A's charge, B's charge and A's release are swept against each other, and C is
-  // charged (and in odd trials failed) in the first to fourth cycle after its dispatch into slot 0. Every
-  // deficit is then compared with the specification's arithmetic.
+  // charged (and in odd trials failed) one to four cycles after its dispatch into slot 0.
+  // Every deficit is then compared with the specification's arithmetic.
   function automatic logic [RSY_DEFICIT_W-1:0] deficit_of(int q);
     return dut.q_deficit[q*RSY_DEFICIT_W+:RSY_DEFICIT_W];
   endfunction
