@@ -675,8 +675,9 @@ and change nothing.
      - Cycles in which the network held an output that the output buffer did
        not take
 
-``STATUS.BUSY`` is set while a job is running or any read or write is
-outstanding. ``STATUS.IDLE`` is set when ENABLE is clear and BUSY is clear.
+``STATUS.BUSY`` is set while a job is running, while any read or write is
+outstanding, and while a descriptor is validated, which ends within 8 cycles of
+its last beat. ``STATUS.IDLE`` is set when ENABLE is clear and BUSY is clear.
 The STATUS halt bits stay set until cleared by a ring register write.
 
 ``IRQ_STATUS`` bits are set by their events and cleared by writing 1. When an

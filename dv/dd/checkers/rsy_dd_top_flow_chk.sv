@@ -358,7 +358,8 @@ module rsy_dd_top_flow_chk #(
 
   a_table_address :
   assert property (@(posedge clk) !checked || !(ar_first && axi_arid == TABLE_ID)
-      || job_next_table && next_table_inside || running_q && job_table && table_inside);
+      || job_next_table && next_table_inside || (running_q || job_start) && job_table
+      && table_inside);
 
   // output bursts only inside the running job, the completion record last
   a_out_in_job :

@@ -698,9 +698,18 @@ endtask
 bit [15:0] busy_recent = 0;
 bit [15:0] idle_recent = 0;
 
+// a descriptor is validated within the specification's 8 cycles of its last beat
+int unsigned validating;
+always @(posedge clk) begin
+  if (u_dut.axi_rvalid === 1'b1 && u_dut.axi_rready === 1'b1 && u_dut.axi_rid === RSY_DD_DESC_ID
+      && u_dut.axi_rlast === 1'b1)
+    validating <= 8;
+  else if (validating != 0) validating <= validating - 1;
+end
+
 always @(posedge clk) begin
   automatic bit busy = u_dut.job_active === 1'b1 || u_hbm.reads.size() > 0
-      || u_hbm.write_outstanding > 0;
+      || u_hbm.write_outstanding > 0 || validating != 0;
   busy_recent <= {busy_recent[14:0], busy};
   idle_recent <= {idle_recent[14:0], !busy && u_dut.regs_enable !== 1'b1};
 end
