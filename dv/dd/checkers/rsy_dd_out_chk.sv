@@ -253,9 +253,6 @@ module rsy_dd_out_sched_chk (
 
   a_commit_running :
   assert property (@(posedge clk) disable iff (!rst_n) commit |-> !job_stop && !drop);
-
-  a_go_running :
-  assert property (@(posedge clk) disable iff (!rst_n) go |-> !job_stop);
 endmodule
 
 bind rsy_dd_out rsy_dd_out_chk u_out_chk (

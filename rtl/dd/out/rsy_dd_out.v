@@ -116,6 +116,7 @@ module rsy_dd_out (
   // bursts
   wire issue;
   wire aw_busy;
+  wire aw_pending;
   wire [ROW_W-1:0] wcmd_row;
   wire [POS_W-1:0] wcmd_pos;
   wire [BW-1:0] wcmd_last_beat;
@@ -186,7 +187,6 @@ module rsy_dd_out (
     .clk           (clk),
     .rst_n         (rst_n),
     .job_start     (job_start),
-    .job_invalid   (job_invalid),
     .job_stop      (job_stop),
     .job_out_base  (job_out_base),
     .job_out_pitch (job_out_pitch),
@@ -215,6 +215,7 @@ module rsy_dd_out (
     .cfg_nbeats    (cfg_nbeats),
     .cfg_row_step  (cfg_row_step),
     .issue         (issue),
+    .aw_pending    (aw_pending),
     .aw_busy       (aw_busy),
     .wcmd_row      (wcmd_row),
     .wcmd_pos      (wcmd_pos),
@@ -230,6 +231,7 @@ module rsy_dd_out (
     .wcmd_pos      (wcmd_pos),
     .wcmd_last_beat(wcmd_last_beat),
     .wcmd_room     (wcmd_room),
+    .aw_pending    (aw_pending),
     .read          (read),
     .read_row      (read_row),
     .read_pos      (read_pos),
@@ -261,6 +263,7 @@ module rsy_dd_out (
     .all_issued      (all_issued),
     .rounds_empty    (rounds_empty),
     .issue           (issue),
+    .aw_pending      (aw_pending),
     .aw_busy         (aw_busy),
     .wbeat           (release_valid),
     .axi_bvalid      (axi_bvalid),

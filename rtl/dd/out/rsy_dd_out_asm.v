@@ -105,8 +105,8 @@ module rsy_dd_out_asm (
       hold_valid <= hold_valid_d;
 
       // a beat finishing on the next pair needs room in every row's hold registers
-      out_tree_ready <= !job_start && cfg_run &&
-          (job_stop || !((fill_count_d == LAST_PAIR) && ((|full_d) || !round_room)));
+      out_tree_ready <= !job_start && (job_stop ||
+          cfg_run && !((fill_count_d == LAST_PAIR) && ((|full_d) || !round_room)));
 
       if (setup_valid) begin
         beats_left_q <= cfg_nbeats - 1'b1;

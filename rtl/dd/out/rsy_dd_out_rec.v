@@ -12,6 +12,7 @@ module rsy_dd_out_rec (
   all_issued,
   rounds_empty,
   issue,
+  aw_pending,
   aw_busy,
   wbeat,
   axi_bvalid,
@@ -52,6 +53,7 @@ module rsy_dd_out_rec (
   input wire all_issued;
   input wire rounds_empty;
   input wire issue;
+  input wire aw_pending;
   input wire aw_busy;
   input wire wbeat;
   input wire axi_bvalid;
@@ -90,8 +92,9 @@ module rsy_dd_out_rec (
 
   assign b_fire = axi_bvalid && axi_bready;
   assign b_output = b_fire && !record_busy_q;
-  // room for the burst loaded now, behind the one committed in this cycle
-  assign aw_room = issue ? (outstanding_q < OUTSTANDING - 1'b1) : (outstanding_q < OUTSTANDING);
+  // room for a burst loaded now, behind one loaded earlier that may commit in this cycle
+  assign aw_room = aw_pending ? (outstanding_q < OUTSTANDING - 1'b1) :
+      (outstanding_q < OUTSTANDING);
 
   // every offered output burst answered, and the job has nothing more to write
   assign rec_start = job_active && !job_start && !record_started_q && fetch_rows_idle &&

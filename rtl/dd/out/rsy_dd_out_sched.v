@@ -2,7 +2,6 @@ module rsy_dd_out_sched (
   clk,
   rst_n,
   job_start,
-  job_invalid,
   job_stop,
   job_out_base,
   job_out_pitch,
@@ -31,6 +30,7 @@ module rsy_dd_out_sched (
   cfg_nbeats,
   cfg_row_step,
   issue,
+  aw_pending,
   aw_busy,
   wcmd_row,
   wcmd_pos,
@@ -54,6 +54,7 @@ module rsy_dd_out_sched (
   localparam NB_W = RSY_DD_LEN_W - RSY_DD_LOG2_BEAT_S16;
   localparam CNT_W = 6;
   localparam ROWS_W = 16;
+  localparam SETUP_LOW = BA_W / 2;
   localparam ROUND_DEPTH = 2 * RSY_DD_OBUF_ROW_BEATS;
   localparam ROUND_AW = POS_W + 1;
   localparam [ROUND_AW:0] ROUND_ALMOST = ROUND_DEPTH - 1;
@@ -64,7 +65,6 @@ module rsy_dd_out_sched (
   input wire clk;
   input wire rst_n;
   input wire job_start;
-  input wire job_invalid;
   input wire job_stop;
   input wire [AW-1:0] job_out_base;
   input wire [RSY_DD_PITCH_W-1:0] job_out_pitch;
@@ -93,6 +93,7 @@ module rsy_dd_out_sched (
   output reg [NB_W-1:0] cfg_nbeats;
   output wire [POS_W-1:0] cfg_row_step;
   output wire issue;
+  output wire aw_pending;
   output wire aw_busy;
   output wire [ROW_W-1:0] wcmd_row;
   output wire [POS_W-1:0] wcmd_pos;
@@ -102,7 +103,9 @@ module rsy_dd_out_sched (
   // job set-up
   reg start_q;
   reg setup_busy_q;
+  reg setup_high_q;
   reg setup_last_q;
+  reg [SETUP_LOW:0] setup_low_q;
   reg [ROW_W-1:0] setup_row_q;
   reg [BA_W-1:0] setup_addr_q;
   reg [PB_W-1:0] pitch_q;
@@ -117,7 +120,7 @@ module rsy_dd_out_sched (
   reg [R*LEN_W-1:0] len_q;
   reg [R-1:0] last_q;
   reg [R*CNT_W-1:0] issued_q;
-  reg [R-1:0] round_done_q;
+  reg [R-1:0] head_q;
 
   // burst on the address channel, committed in its first offered cycle
   reg cand_valid_q;
@@ -136,12 +139,10 @@ module rsy_dd_out_sched (
   reg [NB_W-1:0] u2_left_q;
 
   reg [ROW_W-1:0] pick;
-  reg pick_any;
-  reg pick_only;
+  reg [R-1:0] avail;
 
   wire round_valid;
   wire [R-1:0] round_head;
-  wire [R-1:0] round_left;
   wire [ROUND_AW:0] round_count;
   wire round_in_ready;
   wire round_pop;
@@ -169,7 +170,7 @@ module rsy_dd_out_sched (
   assign axi_awsize = RSY_DD_AXI_SIZE;
   assign axi_awburst = RSY_DD_BURST_INCR;
 
-  assign setup_valid = setup_busy_q;
+  assign setup_valid = setup_busy_q && !setup_high_q;
   assign setup_row = setup_row_q;
   assign setup_pos = setup_addr_q[POS_W-1:0];
   assign cfg_row_step = row_step_q[POS_W-1:0];
@@ -192,32 +193,31 @@ module rsy_dd_out_sched (
     .count    (round_count)
   );
 
-  assign rounds_empty = !round_valid;
-  assign round_room   = round_in_ready && (round_count != ROUND_ALMOST);
-  assign round_left   = round_head & ~round_done_q;
+  // the head round sits in a register, so the queue's read is off the issue path
+  assign round_pop = round_valid && (job_stop || (head_q == {R{1'b0}}));
+  assign rounds_empty = !round_valid && (head_q == {R{1'b0}});
+  assign round_room = round_in_ready && (round_count != ROUND_ALMOST);
 
   // the lowest row of the round not yet issued
   always @(*) begin
     pick = {ROW_W{1'b0}};
-    pick_any = 1'b0;
-    pick_only = 1'b1;
     for (row = R - 1; row >= 0; row = row - 1) begin
-      if (round_left[row]) begin
-        pick_only = !pick_any;
+      if (head_q[row]) begin
         pick = row[ROW_W-1:0];
-        pick_any = 1'b1;
       end
     end
   end
 
-  // its burst is whole in the buffer and its row state is current
-  assign ready = round_valid && pick_any && cfg_run &&
-      (burst_count[pick*CNT_W+:CNT_W] != issued_q[pick*CNT_W+:CNT_W]) &&
-      !(cand_valid_q && !cand_record_q && (cand_row_q == pick)) &&
-      !(u2_valid_q && (u2_row_q == pick));
+  // rows whose next burst is whole in the buffer and whose row state is current
+  always @(*) begin
+    for (row = 0; row < R; row = row + 1) begin
+      avail[row] = (burst_count[row*CNT_W+:CNT_W] != issued_q[row*CNT_W+:CNT_W]) &&
+          !(cand_valid_q && !cand_record_q && (cand_row_q == row[ROW_W-1:0])) &&
+          !(u2_valid_q && (u2_row_q == row[ROW_W-1:0]));
+    end
+  end
 
-  // a stopped job drops the rounds it will not write
-  assign round_pop = round_valid && (job_stop || (go && pick_only) || !pick_any);
+  assign ready = cfg_run && (head_q != {R{1'b0}}) && avail[pick];
 
   // a stop in the first cycle withdraws the burst before it is seen
   assign axi_awvalid = cand_valid_q && (cand_offered_q || cand_record_q || !job_stop);
@@ -225,9 +225,10 @@ module rsy_dd_out_sched (
   assign drop = cand_valid_q && !cand_offered_q && !cand_record_q && job_stop;
   assign free = !cand_valid_q || (axi_awvalid && axi_awready) || drop;
 
-  assign go = ready && !job_start && !job_stop && !job_invalid && !all_issued && aw_room &&
-      wcmd_room && free;
+  // a burst loaded during a stop is withdrawn in its first cycle like any other
+  assign go = ready && !all_issued && aw_room && wcmd_room && free;
   assign issue = commit;
+  assign aw_pending = cand_valid_q && !cand_offered_q && !cand_record_q;
   assign aw_busy = go || rec_start || !free;
 
   assign pick_next = next_addr_q[pick*BA_W+:BA_W];
@@ -278,14 +279,17 @@ module rsy_dd_out_sched (
     end
   end
 
-  // set-up walks the R rows of super-group 0, one a cycle
+  // set-up walks the R rows of super-group 0, one every two cycles, and
+  // splits the address step over those cycles to keep the carry chain short
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       start_q <= 1'b0;
       setup_busy_q <= 1'b0;
+      setup_high_q <= 1'b0;
       setup_last_q <= 1'b0;
       setup_row_q <= {ROW_W{1'b0}};
       setup_addr_q <= {BA_W{1'b0}};
+      setup_low_q <= {(SETUP_LOW + 1) {1'b0}};
       pitch_q <= {PB_W{1'b0}};
       row_step_q <= {BA_W{1'b0}};
       rows_total_q <= {ROWS_W{1'b0}};
@@ -293,12 +297,13 @@ module rsy_dd_out_sched (
       cfg_run <= 1'b0;
     end else begin
       start_q <= job_start;
-      setup_last_q <= setup_busy_q && (setup_row_q == LAST_ROW);
+      setup_last_q <= setup_valid && (setup_row_q == LAST_ROW);
       if (job_start) begin
         setup_busy_q <= 1'b0;
         cfg_run <= 1'b0;
       end else if (start_q) begin
         setup_busy_q <= 1'b1;
+        setup_high_q <= 1'b0;
         setup_row_q <= {ROW_W{1'b0}};
         setup_addr_q <= job_out_base[AW-1:BEAT_SHIFT];
         pitch_q <= job_out_pitch[RSY_DD_PITCH_W-1:BEAT_SHIFT];
@@ -307,14 +312,25 @@ module rsy_dd_out_sched (
         };
         rows_total_q <= {{(ROWS_W - 1) {1'b0}}, 1'b1} << job_c;
         cfg_nbeats <= job_tout[RSY_DD_LEN_W-1:RSY_DD_LOG2_BEAT_S16];
-      end else if (setup_busy_q) begin
-        setup_row_q  <= setup_row_q + 1'b1;
-        setup_addr_q <= setup_addr_q + {{(BA_W - PB_W) {1'b0}}, pitch_q};
+      end else if (setup_busy_q && !setup_high_q) begin
+        setup_high_q <= 1'b1;
+        setup_low_q  <= {1'b0, setup_addr_q[SETUP_LOW-1:0]} + {1'b0, pitch_q[SETUP_LOW-1:0]};
         if (setup_row_q == LAST_ROW) begin
           setup_busy_q <= 1'b0;
         end
-      end else if (setup_last_q) begin
+      end else if (setup_busy_q) begin
+        setup_high_q <= 1'b0;
+        setup_row_q <= setup_row_q + 1'b1;
+        setup_addr_q <= {
+          setup_addr_q[BA_W-1:SETUP_LOW] + {{(BA_W - PB_W) {1'b0}}, pitch_q[PB_W-1:SETUP_LOW]} +
+              {{(BA_W - SETUP_LOW - 1) {1'b0}}, setup_low_q[SETUP_LOW]},
+          setup_low_q[SETUP_LOW-1:0]
+        };
+      end
+      if (setup_last_q) begin
         cfg_run <= 1'b1;
+      end else if (rec_start) begin
+        cfg_run <= 1'b0;
       end
     end
   end
@@ -323,17 +339,19 @@ module rsy_dd_out_sched (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       issued_q <= {(R * CNT_W) {1'b0}};
-      round_done_q <= {R{1'b0}};
+      head_q <= {R{1'b0}};
       rows_issued_q <= {ROWS_W{1'b0}};
     end else if (job_start) begin
       issued_q <= {(R * CNT_W) {1'b0}};
-      round_done_q <= {R{1'b0}};
+      head_q <= {R{1'b0}};
       rows_issued_q <= {ROWS_W{1'b0}};
     end else begin
-      if (round_pop) begin
-        round_done_q <= {R{1'b0}};
+      if (job_stop) begin
+        head_q <= {R{1'b0}};
+      end else if (head_q == {R{1'b0}}) begin
+        head_q <= round_valid ? round_head : {R{1'b0}};
       end else if (go) begin
-        round_done_q[pick] <= 1'b1;
+        head_q[pick] <= 1'b0;
       end
       if (commit) begin
         issued_q[cand_row_q*CNT_W+:CNT_W] <= issued_q[cand_row_q*CNT_W+:CNT_W] + 1'b1;
@@ -354,12 +372,12 @@ module rsy_dd_out_sched (
     if (!rst_n) begin
       u2_valid_q <= 1'b0;
     end else begin
-      u2_valid_q <= (commit || setup_busy_q) && !job_start;
+      u2_valid_q <= (commit || setup_valid) && !job_start;
     end
   end
 
   always @(posedge clk) begin
-    if (setup_busy_q) begin
+    if (setup_valid) begin
       u2_row_q <= setup_row_q;
       u2_next_q <= setup_addr_q;
       u2_row_addr_q <= setup_addr_q;

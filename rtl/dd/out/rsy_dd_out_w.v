@@ -6,6 +6,7 @@ module rsy_dd_out_w (
   wcmd_pos,
   wcmd_last_beat,
   wcmd_room,
+  aw_pending,
   read,
   read_row,
   read_pos,
@@ -45,6 +46,7 @@ module rsy_dd_out_w (
   input wire [POS_W-1:0] wcmd_pos;
   input wire [BW-1:0] wcmd_last_beat;
   output wire wcmd_room;
+  input wire aw_pending;
   output wire read;
   output wire [ROW_W-1:0] read_row;
   output wire [POS_W-1:0] read_pos;
@@ -100,8 +102,8 @@ module rsy_dd_out_w (
     .count    (cmd_count)
   );
 
-  // room for the burst loaded now, behind the one pushed in this cycle
-  assign wcmd_room = cmd_in_ready && !(wcmd_valid && (cmd_count == CMD_ALMOST));
+  // room for a burst loaded now, behind one loaded earlier that may push in this cycle
+  assign wcmd_room = cmd_in_ready && !(aw_pending && (cmd_count == CMD_ALMOST));
 
   assign read_row = cmd_data[CMD_W-1-:ROW_W];
   assign cmd_last_beat = cmd_data[BW-1:0];

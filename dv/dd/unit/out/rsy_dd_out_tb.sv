@@ -108,6 +108,7 @@ module rsy_dd_out_tb;
   longint last_b_cycle;
   longint tree_stalls;
   bit tree_done;
+  bit tree_stuck;
   bit done_seen;
   bit record_seen;
   int done_resp;
@@ -338,6 +339,7 @@ module rsy_dd_out_tb;
     longint due = cycle + $urandom_range(latency_max, latency_min);
     if (responses.size() > 0 && responses[$].due > due) due = responses[$].due;
     response.due = due;
+    if (trace) $display("%0d: B of burst %0d due at %0d", cycle, index, due);
     response.record = bursts[index].record;
     response.resp = bursts[index].record ? (job.record_error ? 2 : 0) : bursts[index].resp;
     responses.push_back(response);
@@ -370,10 +372,16 @@ module rsy_dd_out_tb;
   end
 
   task automatic offer(bit keep, logic [R*32-1:0] data);
+    longint limit;
     tree_out_valid <= 1'b1;
     tree_out_keep  <= keep;
     tree_out_data  <= data;
-    do @(posedge clk); while (!out_tree_ready);
+    limit = cycle + WATCHDOG;
+    do @(posedge clk); while (!out_tree_ready && cycle < limit);
+    if (!out_tree_ready) begin
+      fail("watchdog: the network output is never taken");
+      tree_stuck = 1;
+    end
     if (keep && first_pair_cycle < 0) first_pair_cycle = cycle;
     tree_out_valid <= 1'b0;
     while ($urandom_range(99) < tree_gap_pct) @(posedge clk);
@@ -384,7 +392,7 @@ module rsy_dd_out_tb;
     logic [R*32-1:0] data;
     for (int group = 0; group < rows_of(job) / R; group++) begin
       for (int t = 0; t < job.tout; t += 2) begin
-        if (job_stop && tree_halts_on_stop) return;
+        if (tree_stuck || job_stop && tree_halts_on_stop) return;
         while ($urandom_range(99) < drop_pct) offer(0, {R{$urandom()}});
         for (int p = 0; p < R; p++) begin
           data[p*32+:32] = {
@@ -413,6 +421,7 @@ module rsy_dd_out_tb;
     done_seen = 0;
     record_seen = 0;
     tree_done = 0;
+    tree_stuck = 0;
     stop_cycle = -1;
     first_pair_cycle = -1;
     tree_stalls = 0;
