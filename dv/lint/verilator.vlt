@@ -29,3 +29,13 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/dd/regs/rsy_dd_regs.v" -match "*'apb_ppr
 // The read return unit keeps no per-job state: each tag's flags are set when
 // its AR is accepted, so the job start is not needed there.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/dd/rtn/rsy_dd_rtn.v" -match "*'job_start'*"
+
+// Every write of the dedispersion engine uses AWID 0, so the output writer
+// takes B responses in order without looking at BID.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/dd/out/rsy_dd_out.v" -match "*'axi_bid'*"
+
+// Valid descriptors hold OUT_BASE and OUT_PITCH at multiples of 64 and T_out
+// at a multiple of S, so the output writer drops those low bits.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/dd/out/rsy_dd_out_sched.v" -match "*'job_out_base'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/dd/out/rsy_dd_out_sched.v" -match "*'job_out_pitch'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/dd/out/rsy_dd_out_sched.v" -match "*'job_tout'*"
