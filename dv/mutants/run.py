@@ -158,7 +158,7 @@ def plant(row, tree):
     return path, number
 
 
-def copy_tree(tree):
+def copy_tree(tree, files=""):
     shutil.rmtree(tree, ignore_errors=True)
     os.makedirs(tree)
     for folder in ("rtl", "dv"):
@@ -167,6 +167,11 @@ def copy_tree(tree):
     # the register package generated from the C header
     if os.path.isdir("build/regs"):
         shutil.copytree("build/regs", os.path.join(tree, "build/regs"))
+    # generated files that the file list names in another build folder
+    for word in files.split():
+        if os.path.isfile(word) and not os.path.isabs(word) and not word.startswith(("rtl/", "dv/")):
+            os.makedirs(os.path.dirname(os.path.join(tree, word)) or tree, exist_ok=True)
+            shutil.copy(word, os.path.join(tree, word))
 
 
 def known_failures(path):
@@ -287,14 +292,14 @@ class Baseline:
         with self.lock:
             if name not in self.results:
                 tree = os.path.abspath(os.path.join(self.args.out, "clean", name.replace(":", "_")))
-                copy_tree(tree)
+                copy_tree(tree, self.args.files)
                 self.results[name] = run_test(tree, name, self.args)
             return self.results[name]
 
 
 def run_one(row, args, baseline):
     tree = os.path.abspath(os.path.join(args.out, row["id"]))
-    copy_tree(tree)
+    copy_tree(tree, args.files)
     path, number = plant(row, tree)
     if path is None:
         return "line gone", number
