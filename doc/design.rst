@@ -37,7 +37,9 @@ descriptor beat when it lands in that cycle. Charges reported by the
 lookup wait in one entry per slot and are applied over two cycles (read and
 subtract the low half, then subtract the high half and saturate), only while
 the queue is outside the visit pipeline. A visit that reads the deficit in the
-second cycle takes the new value.
+second cycle takes the new value. The charge proofs in ``dv/formal/sched/``
+show for both builds that a slot's entry is always taken into the apply stage
+before the slot's next job can be charged, so no charge is replaced.
 A pending abort stops fetch and dispatch of the queue until abort done.
 
 Stream prefetcher and return router

@@ -93,7 +93,8 @@ Features and tests
        two jobs of one slot end close together (Queues and scheduling)
      - Every test, ``random_queues``
      - Scheduler checker (``a_charge_*``). The unit bench's ``turnover``
-       test and the proofs of ``dv/formal/sched/`` cover the same rule
+       test and the charge proofs of ``dv/formal/sched/`` check the same
+       rule, and only they bring two charges of one slot within 39 cycles
    * - Blocked queues keep their deficit, empty queues keep a negative
        deficit, the deficit saturates, credit stalls are charged to the queue
      - ``ring_blocked_release``, ``isolation``, ``isolation_sparse``,
@@ -328,7 +329,7 @@ summary line that counts the runs of each build. It fails when a run fails
 that is not listed in ``dv/tests/known_failures.list``, which can name one seed
 with ``seed=N``.
 
-``make regress SEEDS=200 JOBS=3`` ran seeds 1000 to 1199 of each build with
+``make regress SEEDS=200 JOBS=2`` ran seeds 1000 to 1199 of each build with
 this result:
 
 .. list-table::
@@ -357,43 +358,50 @@ this result:
      - Large
      - Small
    * - Jobs completed, including lost completions
-     - 13,039
-     - 11,176
+     - 14,177
+     - 11,904
    * - OK, INVALID, READ_ERROR, WRITE_ERROR, ABORTED
-     - 8,656, 1,870, 657, 416, 1,310
-     - 7,292, 1,636, 589, 359, 1,199
+     - 9,215, 2,000, 710, 391, 1,734
+     - 7,523, 1,773, 594, 345, 1,575
    * - Completion writes that answered an error
-     - 130
-     - 101
+     - 127
+     - 94
    * - Records checked
-     - 1,578,795
-     - 1,098,778
+     - 1,686,054
+     - 1,230,927
    * - Records dropped per spectrum, per interval
-     - 10,862,091, 1,221,449
-     - 6,734,739, 1,049,065
-   * - Aborts, with spectrum bursts of the queue outstanding, with writes
-       outstanding
-     - 5,010, 837, 250
-     - 2,491, 848, 218
+     - 10,997,764, 1,551,213
+     - 7,336,804, 1,133,379
+   * - Aborts (quick turnovers included), with spectrum bursts of the queue
+       outstanding, with writes outstanding
+     - 6,471, 1,109, 311
+     - 3,207, 1,127, 254
+   * - Quick slot turnovers, aborted at their last dispatch
+     - 2,722, 2,714
+     - 1,354, 1,351
+   * - Pairs of charges of one slot within 64 cycles with visits between
+       them, shortest time between two charges of one slot
+     - 96, 39 cycles
+     - 76, 39 cycles
    * - Drains, disables, ring moves
-     - 4,916, 5,045, 718
-     - 2,394, 2,432, 376
+     - 5,677, 5,610, 565
+     - 2,728, 2,742, 287
    * - Halts on a descriptor read error, on a completion write error
-     - 152, 128
-     - 121, 98
+     - 156, 121
+     - 130, 92
    * - Posted descriptors discarded by a ring move
-     - 6,175
-     - 4,918
+     - 5,037
+     - 4,190
    * - Dispatches checked against the wait bound, left out
-     - 6,129, 6,910
-     - 5,133, 6,043
+     - 6,467, 7,710
+     - 5,505, 6,399
    * - Queues checked against the per-interval quota, left out after a lost
        completion
-     - 310, 2
-     - 161, 3
+     - 307, 5
+     - 162, 2
    * - Cycles simulated
-     - 28,124,277
-     - 25,940,181
+     - 30,170,451
+     - 28,142,462
 
 Cover points
 ============

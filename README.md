@@ -8,12 +8,11 @@ local-maximum window, and writes candidate records and a completion record per
 spectrum back over the same port. Eight job queues (four in the small build)
 share the engine under deficit round-robin with per-queue candidate quotas.
 
-This is release 1.0. Both builds have every feature of the requirements, pass
-the top-level suite, the random regression, the proofs and the mutant table,
-and are laid out whole at 2222 ps (450 MHz) with no negative slack at either
-corner. No data corruption or hang is known. The known issues below are missed
-targets, one scheduler accounting case that no run has reached, and limits of
-the checks.
+This is release 1.0.1. Both builds have every feature of the requirements,
+pass the top-level suite, the random regression, the proofs and the mutant
+table, and are laid out whole at 2222 ps (450 MHz) with no negative slack at
+either corner. No data corruption or hang is known. The known issues below are
+missed targets and limits of the checks.
 
 The RTL is Verilog-2005 and the testbench SystemVerilog. The specification is
 `doc/interface.rst`. The tool flow, and which tool runs each step, is described
@@ -103,8 +102,10 @@ Slack is in ps at 2222 ps. WC is the slow corner and BC the fast one.
 
 | Figure | Target | Large | Small | Measured by |
 | --- | --- | --- | --- | --- |
-| Test runs (unit benches and top level) | all pass | 186 passed, 0 failed, 3 known failures | | `make test` |
-| Random multi-queue regression, seeds 1000 to 1199 | all pass | 200 of 200 passed | 200 of 200 passed | `make regress SEEDS=200 JOBS=3` |
+| Test runs (unit benches and top level), release 1.0 | all pass | 186 passed, 0 failed, 3 known failures | | `make test` |
+| Top-level suite, release 1.0.1 | all pass | 102 passed, 0 failed, 3 known failures (both builds) | | `make test-top` |
+| Scheduler unit bench, release 1.0.1 | all pass | 24 passed, 0 failed (both builds) | | `make test-sched` |
+| Random multi-queue regression, seeds 1000 to 1199 | all pass | 200 of 200 passed | 200 of 200 passed | `make regress SEEDS=200 JOBS=2` |
 | Throughput, one 2^20-bin job (bins per cycle) | at least 0.95 | 0.9993 | 0.9990 | `make test` (`throughput`) |
 | Throughput, back-to-back 2^20-bin jobs | at least 0.95 | 0.9997 | 0.9994 | `make test` (`throughput_b2b`) |
 | Fairness, worst share deviation, unequal weights | within 0.02 | 0.0000 | 0.0000 | `make test` (`fairness_weights`) |
@@ -136,8 +137,30 @@ and one constraints file (`doc/layout.rst`). The routed netlists also pass
 are proved unbounded in both builds, with aborts, halts, read errors, ring
 changes and charges left free, and the ring and arbiter proofs are unbounded
 too (`make formal`, `dv/formal/*/README.rst`). An eligible queue waits at most
-4Q - 1 free-slot cycles, within the 4Q + 4 bound. The random regression and
-the netlist checks are described in `doc/verification.rst`.
+4Q - 1 free-slot cycles, within the 4Q + 4 bound. Every deficit charge is
+proved to be subtracted exactly once from its own queue's deficit, saturated
+at -2^25, within 15 cycles of the charge, in both builds
+(`dv/formal/sched/README.rst`, Charges). The random regression and the
+netlist checks are described in `doc/verification.rst`.
+
+## Release notes
+
+Release 1.0.1 closes the 1.0 known issue that a deficit charge could replace
+one still waiting for its job slot. Proofs of both builds now show that this
+cannot happen: a slot's waiting charge always reaches the apply stage before
+the slot's next job can be charged, and every charge is subtracted exactly once
+from its own queue's deficit. It could only happen if a job were charged twice
+or a charge named an empty slot. The 1.0 proof environment allowed the first
+for a job charged in its dispatch cycle, and the lookup unit does neither.
+The RTL is unchanged from 1.0, so the synthesis, layout, equivalence and
+netlist figures of 1.0 stand and were not measured again. Added in 1.0.1:
+
+- the charge proofs of both builds (`dv/formal/sched/sched_charge*.sby`) and
+  their checker assertions (`a_charge_*`),
+- the scheduler unit test `turnover`, which sweeps two jobs of one slot ending
+  close together while the visits run and checks every deficit exactly,
+- a quick slot turnover in `random_queues`, and a testbench check that a job
+  is charged at most once and only while it holds its slot.
 
 ## Known issues
 
@@ -174,11 +197,15 @@ the netlist checks are described in `doc/verification.rst`.
 - A write to a queue's QUANTUM restarts that queue's wait in the proved wait
   bound and progress properties, because a visit already in flight still
   carries the old quantum.
-- A deficit charge that arrives for a job slot while that slot's previous
-  charge is still waiting to be applied would replace it, so the queue would
-  be charged too little. It needs two jobs of one slot to finish within about
-  20 cycles. The checker assertion `a_charge_not_replaced` flags it, and no
-  test or regression run has hit it.
+- The charge proofs take as given that the lookup unit charges a job at most
+  once, while the job holds its slot and not before its dispatch. The
+  testbench checks this rule in every top-level run, and it is not proved for
+  `rsy_lookup`.
+- At the top level the charges of two jobs of one slot come at least 39 cycles
+  apart (`random_queues`, 200 seeds per build), because the second job needs
+  the first one's completion response, so no top-level run brings a charge
+  close to a waiting one of its slot. That case is reached only by the
+  scheduler unit bench (`turnover`) and the proofs.
 - `random_queues` does not rewrite `INTERVAL` during a run and does not
   measure DRR shares. Its abort timing tolerances (three and four cycles) are
   testbench allowances, and its per-interval check is left out for a queue
