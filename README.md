@@ -201,11 +201,11 @@ netlist figures of 1.0 stand and were not measured again. Added in 1.0.1:
   once, while the job holds its slot and not before its dispatch. The
   testbench checks this rule in every top-level run, and it is not proved for
   `rsy_lookup`.
-- At the top level the charges of two jobs of one slot come at least 39 cycles
-  apart (`random_queues`, 200 seeds per build), because the second job needs
-  the first one's completion response, so no top-level run brings a charge
-  close to a waiting one of its slot. That case is reached only by the
-  scheduler unit bench (`turnover`) and the proofs.
+- In the top-level runs the charges of two jobs of one slot were never closer
+  than 39 cycles (`random_queues`, 200 seeds per build), because the second
+  job needs the first one's completion response. No top-level run therefore
+  brings a charge close to a waiting one of its slot, and that case is reached
+  only by the scheduler unit bench (`turnover`) and the proofs.
 - `random_queues` does not rewrite `INTERVAL` during a run and does not
   measure DRR shares. Its abort timing tolerances (three and four cycles) are
   testbench allowances, and its per-interval check is left out for a queue
