@@ -188,3 +188,79 @@ These cases were found later by reading the plan and the requirements.
        the oldest undispatched descriptor.
      - ``abort_resume``
      - passes
+
+Tree dedispersion engine
+========================
+
+The engine's architecture was reviewed in the same way before its RTL was
+written, working the math through C = 4 and 8, k = 1 to 3 and s = 0 to 2, where
+it held. Test names in this table are entries of ``dv/dd/tests/tests.list``,
+run by ``make test`` in both builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 18 12
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - D1
+     - Input pitch 4,160 B (8-bit rows of 4,111 samples). Row 1 starts at
+       base + 0x1040, and a 512-byte burst on that row's beat grid covers
+       0x1E40 to 0x203F, crossing 4 KB. An output pitch of 8,000 B does the
+       same on writes.
+     - high
+     - Every read and write burst lies inside one 512-byte aligned block, and
+       a row's first and last bursts are cut at the block boundaries.
+     - ``pitches``, with the checker assertions ``a_ar_block`` and
+       ``a_aw_block`` on every test and a memory model that answers a 4 KB
+       crossing with DECERR
+     - passes
+   * - D2
+     - k = 4, C = 32, T_out = 32. Each row stream is 47 positions, and the
+       writer took 32 per row per super-group, so output row 16 got 15 junk
+       sums before t = 0, later super-groups shifted further, and junk sums
+       saturated and were counted.
+     - medium
+     - A super-group's stream ends with one empty position so that the next
+       starts on lane 0, and positions T_out and later are marked invalid,
+       neither written nor counted.
+     - ``super_groups`` (every k at the smallest T_out), ``saturation``
+       (full-scale data at shift 0, count against the model)
+     - passes
+   * - D3
+     - Output buffer on single-port macros in four row banks. W reads one beat
+       per cycle while the assemblers write, and with writes winning W lost
+       32 of every 160 cycles, capping throughput at 0.80 of peak.
+     - medium
+     - One beat write and one beat read per cycle, banks interleaved by row,
+       W sent in row order and winning its bank, assemblers double-buffered.
+     - ``throughput_wide``, ``throughput_wide_stall``,
+       ``throughput_narrow_stall``, with the output writer's checker
+       assertion ``a_w_busy`` (W is offered within two cycles of a burst's
+       AW) on every test
+     - passes
+   * - D4
+     - A table job behind a running job read its table only at its start, so
+       its first row read came 200 to 450 cycles after the previous
+       completion against the 32-cycle target. Below a T_out of about 635 the
+       per-super-group table reads also starved the generators.
+     - medium
+     - The first 512-byte table burst is read once the descriptor is
+       validated, the table is read in 512-byte bursts into a buffer ahead of
+       the walker, and a table may not lie in an earlier job's output.
+     - ``start_gap_table``, ``throughput_table``
+     - passes
+   * - D5
+     - s = 0, k = 4, T_out = 4,096, L = 4,200, o(0) = 104. Row 0 needs samples
+       up to 4,199, but the fetch reads to 4,214 and ended the job with RANGE
+       while a model written from the math produced every output.
+     - low
+     - RANGE is defined on the fetch window (start + T_out + 2^k - 1 > L) in
+       the specification and both models.
+     - ``range_edges`` (offsets that just fit and that pass by one sample at
+       i = 0 and at i = 2^k - 1), ``tables``
+     - passes
