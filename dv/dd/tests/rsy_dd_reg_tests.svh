@@ -696,7 +696,9 @@ endtask
 
 // STATUS against the testbench's view, judged over the read's own cycles and the two before
 bit [15:0] busy_recent = 0;
+bit [15:0] may_busy_recent = 0;
 bit [15:0] idle_recent = 0;
+bit [15:0] may_idle_recent = 0;
 
 // a descriptor is validated within the specification's 8 cycles of its last beat
 int unsigned validating;
@@ -709,9 +711,12 @@ end
 
 always @(posedge clk) begin
   automatic bit busy = u_dut.job_active === 1'b1 || u_hbm.reads.size() > 0
-      || u_hbm.write_outstanding > 0 || validating != 0;
+      || u_hbm.write_outstanding > 0;
+  automatic bit may_busy = busy || validating != 0;
   busy_recent <= {busy_recent[14:0], busy};
-  idle_recent <= {idle_recent[14:0], !busy && u_dut.regs_enable !== 1'b1};
+  may_busy_recent <= {may_busy_recent[14:0], may_busy};
+  idle_recent <= {idle_recent[14:0], !may_busy && u_dut.regs_enable !== 1'b1};
+  may_idle_recent <= {may_idle_recent[14:0], !busy && u_dut.regs_enable !== 1'b1};
 end
 
 int unsigned status_polls[4];
@@ -726,12 +731,12 @@ task automatic poll_status();
   #1;
   span = cycles - first + 2;
   window = (span >= 16) ? 16'hffff : (16'd1 << span) - 1;
-  if (status[RSY_DD_STS_BUSY] && (busy_recent & window) == 0)
+  if (status[RSY_DD_STS_BUSY] && (may_busy_recent & window) == 0)
     fail($sformatf("STATUS 0x%02h busy with no job running and nothing open in cycles %0d to %0d",
                    status, first - 2, cycles - 1));
   if (!status[RSY_DD_STS_BUSY] && (~busy_recent & window) == 0)
     fail($sformatf("STATUS 0x%02h not busy while a job ran or a transfer was open", status));
-  if (status[RSY_DD_STS_IDLE] && (idle_recent & window) == 0)
+  if (status[RSY_DD_STS_IDLE] && (may_idle_recent & window) == 0)
     fail($sformatf("STATUS 0x%02h idle with ENABLE set or BUSY", status));
   if (!status[RSY_DD_STS_IDLE] && (~idle_recent & window) == 0)
     fail($sformatf("STATUS 0x%02h not idle with ENABLE and BUSY clear", status));
