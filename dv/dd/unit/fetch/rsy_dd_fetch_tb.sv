@@ -134,6 +134,7 @@ module rsy_dd_fetch_tb;
   longint stop_cycle;
   longint start_cycle;
   longint first_offer;
+  int ar_lost;
   int row_accepts;
   int range_seen;
   int table_error_seen;
@@ -293,6 +294,12 @@ module rsy_dd_fetch_tb;
     end else begin
       offered_q <= axi_arvalid && !axi_arready;
       if (axi_arvalid && !offered_q) offer_start = cycle;
+      // cycles before the first row AR in which the memory or a descriptor read held the channel
+      if (first_offer < 0 && cycle >= start_cycle &&
+          ((axi_arvalid && !axi_arready) ||
+           (axi_arvalid && !offered_q && axi_arid == RSY_DD_DESC_ID))) begin
+        ar_lost++;
+      end
       if (axi_arvalid && !offered_q && axi_arid < TAGS) begin
         if (first_offer < 0) first_offer = cycle;
         if (stop_cycle >= 0 && cycle > stop_cycle) fail("row AR offered after job_stop");
@@ -608,6 +615,7 @@ module rsy_dd_fetch_tb;
     job_active <= 1'b1;
     job_stop <= 1'b0;
     start_cycle = cycle + 1;
+    ar_lost = 0;
     @(posedge clk);
     job_start <= 1'b0;
     if ($urandom_range(0, 1)) job_next_table <= 1'b0;
@@ -669,9 +677,10 @@ module rsy_dd_fetch_tb;
 
     // end checks
     if (!stopped && range_group < 0 && !job.invalid) begin
-      lat = int'(first_offer - start_cycle);
-      $display("job %0d: c %0d k %0d s %0d table %0d narrow %0d: first row AR after %0d cycles",
-               id, job.c, job.k, job.s, job.use_table, job.narrow, lat);
+      lat = int'(first_offer - start_cycle) - ar_lost;
+      $display({"job %0d: c %0d k %0d s %0d table %0d narrow %0d: first row AR after %0d cycles,",
+                " %0d more held by other reads"},
+               id, job.c, job.k, job.s, job.use_table, job.narrow, lat, ar_lost);
       if (!job.use_table && lat > 12) begin
         fail($sformatf("first row AR %0d cycles after the start", lat));
       end
@@ -833,6 +842,25 @@ module rsy_dd_fetch_tb;
         job = random_job(2, 1'b1, LOG2R + 3);
         job.early = 1'b1;
         add(job, 1'b0);
+      end
+      "pitch": begin
+        // pitches over the whole field, with the last row still below the top of memory
+        for (int n = 0; n < 5; n++) begin
+          longint span;
+          longint unsigned pick;
+          longint unsigned places;
+          job = random_job(n, n % 2 == 1, (n == 4) ? CMAX : LOG2R + 4);
+          job.pitch = 64 * longint'($urandom_range(0, 32'h03ff_ffff));
+          if (n == 4) job.pitch = job.pitch % (64'd1 << 28);
+          if (job.pitch < 64 * ((longint'(job.len) * 2 + 63) / 64)) begin
+            job.pitch = 64 * ((longint'(job.len) * 2 + 63) / 64);
+          end
+          span = (64'd1 << job.c) * job.pitch;
+          pick = {$urandom(), $urandom()};
+          places = ((64'd1 << AW) - span) / 64;
+          job.in_base = 64 * longint'(pick % places);
+          add(job, 1'b0);
+        end
       end
       "table_long": begin
         // a slow reader keeps the walker well behind the table reads
