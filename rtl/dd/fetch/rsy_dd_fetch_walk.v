@@ -51,9 +51,14 @@ module rsy_dd_fetch_walk (
   localparam UA_W = AW - AL;
   localparam PA_W = PW - AL;
 
-  // the row number is split into three 4-bit digits for the pitch product
+  // the row number is split into six 2-bit digits for the pitch product
   localparam ROW_PAD_W = 12;
-  localparam PP_W = PA_W + 4;
+  localparam DIGITS = ROW_PAD_W / 2;
+
+  // The address stays in carry-save form until stage 2, which adds only its low
+  // half, because one carry chain over all of it does not fit a cycle.
+  localparam LOW_W = UA_W / 2;
+  localparam HIGH_W = UA_W - LOW_W;
 
   localparam [1:0] SL_FETCH = 2'd0;
   localparam [1:0] SL_WAIT = 2'd1;
@@ -124,14 +129,15 @@ module rsy_dd_fetch_walk (
   reg v2_q;
   reg [RW-1:0] p2_q;
   reg [OW-1:0] start2_q;
-  reg [PP_W-1:0] pp_low2_q;
-  reg [PP_W-1:0] pp_mid2_q;
-  reg [UA_W-9:0] pp_high2_q;
+  reg [UA_W-1:0] sum2_q;
+  reg [UA_W-1:0] carry2_q;
   reg v3_q;
   reg [RW-1:0] p3_q;
-  reg [UA_W-1:0] sum_a3_q;
-  reg [UA_W-1:0] sum_b3_q;
-  reg [AL-1:0] low3_q;
+  reg [HIGH_W-1:0] high_sum3_q;
+  reg [HIGH_W-1:0] high_carry3_q;
+  reg high_in3_q;
+  reg [LOW_W-1:0] low3_q;
+  reg [AL-1:0] byte3_q;
   reg [NB_W-1:0] beats3_q;
   reg [LW-1:0] lane3_q;
   reg v4_q;
@@ -300,37 +306,50 @@ module rsy_dd_fetch_walk (
     end
   endfunction
 
-  // pitch times a 4-bit digit, as two 2-bit digits and one add
-  function [PP_W-1:0] pitch_digit;
-    input [PA_W-1:0] pitch;
-    input [PA_W+1:0] pitch3;
-    input [3:0] digit;
+  // carry-save add of three words, the carries moved up one place
+  function [2*UA_W-1:0] save3;
+    input [UA_W-1:0] a;
+    input [UA_W-1:0] b;
+    input [UA_W-1:0] c;
+    reg [UA_W-2:0] carry;
     begin
-      pitch_digit = {2'b00, pitch_pair(pitch, pitch3, digit[1:0])} +
-          {pitch_pair(pitch, pitch3, digit[3:2]), 2'b00};
+      carry = (a[UA_W-2:0] & b[UA_W-2:0]) | (a[UA_W-2:0] & c[UA_W-2:0]) |
+          (b[UA_W-2:0] & c[UA_W-2:0]);
+      save3 = {carry, 1'b0, a ^ b ^ c};
     end
   endfunction
 
-  // stage 1: start sample and the pitch digit products
+  // stage 1: start sample, and the pitch product and base as a carry-save pair
   wire [OW-1:0] ij_product;
   wire [OW-1:0] start_now;
   wire [ROW_PAD_W-1:0] row_pad;
-  wire [PP_W-1:0] pp_low;
-  wire [PP_W-1:0] pp_mid;
-
-  // i*j stays below C, and only the low bits of the top digit's product reach the address
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [PP_W-1:0] pp_high;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [DIGITS*UA_W-1:0] part;
+  wire [2*UA_W-1:0] save_a;
+  wire [2*UA_W-1:0] save_b;
+  wire [2*UA_W-1:0] save_c;
+  wire [2*UA_W-1:0] save_d;
+  wire [2*UA_W-1:0] save_e;
 
   assign ij_product = {{(OW - RW) {1'b0}}, i1_q} * {{(OW - CW) {1'b0}}, j1_q};
   assign start_now = job_table ? slice_q[p1_q*OW+:OW] : ij_product;
   assign row_pad = {{(ROW_PAD_W - CW) {1'b0}}, in_row1_q};
-  assign pp_low = pitch_digit(pitch_q, pitch3_q, row_pad[3:0]);
-  assign pp_mid = pitch_digit(pitch_q, pitch3_q, row_pad[7:4]);
-  assign pp_high = pitch_digit(pitch_q, pitch3_q, row_pad[11:8]);
 
-  // stage 2: byte offset, beat count, lane and two partial sums
+  genvar digit;
+  generate
+    for (digit = 0; digit < DIGITS; digit = digit + 1) begin : g_part
+      assign part[digit*UA_W+:UA_W] =
+          {{(UA_W - PA_W - 2) {1'b0}}, pitch_pair(pitch_q, pitch3_q, row_pad[2*digit+:2])} <<
+          (2 * digit);
+    end
+  endgenerate
+
+  assign save_a = save3(part[0+:UA_W], part[UA_W+:UA_W], part[2*UA_W+:UA_W]);
+  assign save_b = save3(part[3*UA_W+:UA_W], part[4*UA_W+:UA_W], part[5*UA_W+:UA_W]);
+  assign save_c = save3(save_a[0+:UA_W], save_a[UA_W+:UA_W], save_b[0+:UA_W]);
+  assign save_d = save3(save_c[0+:UA_W], save_c[UA_W+:UA_W], save_b[UA_W+:UA_W]);
+  assign save_e = save3(save_d[0+:UA_W], save_d[UA_W+:UA_W], base_q);
+
+  // stage 2: byte offset, beat count, lane, and the low half of the address
   wire [OW:0] start_bytes;
   wire [BEAT_SHIFT-1:0] beat_offset;
   // the bits below the beat are dropped from the end offset and the address
@@ -339,25 +358,27 @@ module rsy_dd_fetch_walk (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [NB_W-1:0] beats_now;
   wire [LW-1:0] lane_now;
-  wire [UA_W-1:0] pp_0;
-  wire [UA_W-1:0] pp_1;
-  wire [UA_W-1:0] pp_2;
+  wire [UA_W-1:0] start_units;
+  wire [2*UA_W-1:0] save_f;
+  wire [LOW_W:0] low_now;
 
   assign start_bytes = narrow_q ? {1'b0, start2_q} : {start2_q, 1'b0};
   assign beat_offset = start_bytes[BEAT_SHIFT-1:0];
   assign end_offset = {{(BYTES_W + 1 - BEAT_SHIFT) {1'b0}}, beat_offset} + {1'b0, bytes_m1_q};
   assign beats_now = end_offset[BYTES_W:BEAT_SHIFT] + 1'b1;
   assign lane_now = narrow_q ? beat_offset[LW-1:0] : {1'b0, beat_offset[BEAT_SHIFT-1:1]};
-  assign pp_0 = {{(UA_W - PP_W) {1'b0}}, pp_low2_q};
-  assign pp_1 = {pp_mid2_q, 4'd0};
-  assign pp_2 = {pp_high2_q, 8'd0};
+  assign start_units = {{(UA_W - OW - 1 + AL) {1'b0}}, start_bytes[OW:AL]};
+  assign save_f = save3(sum2_q, carry2_q, start_units);
+  assign low_now = {1'b0, save_f[0+:LOW_W]} + {1'b0, save_f[UA_W+:LOW_W]};
 
-  // stage 3: byte address of the window's first sample, registered before it fans out
+  // stage 3: high half, then the first beat registered before it fans out
+  wire [HIGH_W-1:0] high_now;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [AW-1:0] first_byte;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign first_byte = {sum_a3_q + sum_b3_q, low3_q};
+  assign high_now = high_sum3_q + high_carry3_q + {{(HIGH_W - 1) {1'b0}}, high_in3_q};
+  assign first_byte = {high_now, low3_q, byte3_q};
   assign walk_beat = beat4_q;
   assign walk_beats = beats4_q;
   assign walk_lane = lane4_q;
@@ -390,13 +411,14 @@ module rsy_dd_fetch_walk (
       j1_q <= {CW{1'b0}};
       p2_q <= {RW{1'b0}};
       start2_q <= {OW{1'b0}};
-      pp_low2_q <= {PP_W{1'b0}};
-      pp_mid2_q <= {PP_W{1'b0}};
-      pp_high2_q <= {(UA_W - 8) {1'b0}};
+      sum2_q <= {UA_W{1'b0}};
+      carry2_q <= {UA_W{1'b0}};
       p3_q <= {RW{1'b0}};
-      sum_a3_q <= {UA_W{1'b0}};
-      sum_b3_q <= {UA_W{1'b0}};
-      low3_q <= {AL{1'b0}};
+      high_sum3_q <= {HIGH_W{1'b0}};
+      high_carry3_q <= {HIGH_W{1'b0}};
+      high_in3_q <= 1'b0;
+      low3_q <= {LOW_W{1'b0}};
+      byte3_q <= {AL{1'b0}};
       beats3_q <= {NB_W{1'b0}};
       lane3_q <= {LW{1'b0}};
       p4_q <= {RW{1'b0}};
@@ -413,15 +435,16 @@ module rsy_dd_fetch_walk (
       if (v1_q) begin
         p2_q <= p1_q;
         start2_q <= start_now;
-        pp_low2_q <= pp_low;
-        pp_mid2_q <= pp_mid;
-        pp_high2_q <= pp_high[UA_W-9:0];
+        sum2_q <= save_e[0+:UA_W];
+        carry2_q <= save_e[UA_W+:UA_W];
       end
       if (v2_q) begin
         p3_q <= p2_q;
-        sum_a3_q <= pp_0 + pp_1;
-        sum_b3_q <= base_q + pp_2 + {{(UA_W - OW - 1 + AL) {1'b0}}, start_bytes[OW:AL]};
-        low3_q <= start_bytes[AL-1:0];
+        high_sum3_q <= save_f[LOW_W+:HIGH_W];
+        high_carry3_q <= save_f[UA_W+LOW_W+:HIGH_W];
+        high_in3_q <= low_now[LOW_W];
+        low3_q <= low_now[LOW_W-1:0];
+        byte3_q <= start_bytes[AL-1:0];
         beats3_q <= beats_now;
         lane3_q <= lane_now;
       end
