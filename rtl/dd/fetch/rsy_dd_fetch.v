@@ -219,6 +219,7 @@ module rsy_dd_fetch (
     .clk                (clk),
     .rst_n              (rst_n),
     .job_start          (job_start),
+    .job_run            (job_run),
     .job_go             (job_go),
     .job_invalid        (job_invalid),
     .job_table          (job_table),

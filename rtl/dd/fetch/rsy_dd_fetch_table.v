@@ -2,6 +2,7 @@ module rsy_dd_fetch_table (
   clk,
   rst_n,
   job_start,
+  job_run,
   job_go,
   job_invalid,
   job_table,
@@ -52,6 +53,7 @@ module rsy_dd_fetch_table (
   input wire clk;
   input wire rst_n;
   input wire job_start;
+  input wire job_run;
   input wire job_go;
   input wire job_invalid;
   input wire job_table;
@@ -84,8 +86,10 @@ module rsy_dd_fetch_table (
   output wire tab_idle;
 
   reg start_q;
+  reg start2_q;
   reg cfg_q;
   reg [CNT_W-1:0] total_q;
+  reg [BA_W-CNT_W-1:0] base_up_q;
   reg run_half_q;
   reg early_q;
   reg arm_q;
@@ -159,16 +163,23 @@ module rsy_dd_fetch_table (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      start_q <= 1'b0;
-      cfg_q   <= 1'b0;
-      total_q <= {CNT_W{1'b0}};
+      start_q   <= 1'b0;
+      start2_q  <= 1'b0;
+      cfg_q     <= 1'b0;
+      total_q   <= {CNT_W{1'b0}};
+      base_up_q <= {(BA_W - CNT_W) {1'b0}};
     end else begin
-      start_q <= job_start;
+      start_q  <= job_start;
+      start2_q <= start_q;
+      if (start_q) begin
+        total_q   <= table_beats(job_c);
+        base_up_q <= job_table_base[AW-1:BEAT_SHIFT+CNT_W] + 1'b1;
+      end
+      // the running job's reads wait until the next burst below has been worked out once
       if (job_start) begin
         cfg_q <= 1'b0;
-      end else if (start_q) begin
-        cfg_q   <= job_go && !job_invalid && job_table;
-        total_q <= table_beats(job_c);
+      end else if (start2_q) begin
+        cfg_q <= job_go && !job_invalid && job_table;
       end
     end
   end
@@ -204,21 +215,43 @@ module rsy_dd_fetch_table (
   assign early_fire = !req_valid_q && order_ready && arm_q && job_next_table && !job_start &&
       !job_next_discard && !early_q && (outstanding_all[held*4+:4] == 4'd0);
 
-  // next burst of the running job's table, with room kept for all of it
+  // next burst of the running job's table, with room kept for all of it, worked
+  // out a cycle ahead (a burst is never requested in two cycles running)
   wire [CNT_W-1:0] run_left;
   wire [BW-1:0] run_word;
-  wire [BW:0] run_len;
-  wire [CNT_W:0] run_room;
-  wire [BA_W-1:0] run_beat;
+  wire [BW:0] next_len;
+  wire [CNT_W:0] next_room;
+  wire [CNT_W:0] next_low;
+  reg [BW:0] run_len_q;
+  reg [BA_W-1:0] run_beat_q;
+  reg run_more_q;
+  reg run_fits_q;
 
   assign run_left = total_q - issued_run;
   assign run_word = job_table_base[RSY_DD_BLOCK_SHIFT-1:BEAT_SHIFT] + issued_run[BW-1:0];
-  assign run_len = burst_len(run_left, run_word);
-  assign run_room = {1'b0, issued_run - released_run} + {{(CNT_W - BW) {1'b0}}, run_len};
-  assign run_beat = job_table_base[AW-1:BEAT_SHIFT] + {{(BA_W - CNT_W) {1'b0}}, issued_run};
-  assign run_fire = !req_valid_q && order_ready && !early_fire && cfg_q && job_go &&
-      !bad_all[run] && (issued_run != total_q) &&
-      (run_room <= HALF_BEATS[CNT_W:0]);
+  assign next_len = burst_len(run_left, run_word);
+  assign next_room = {1'b0, issued_run - released_run} + {{(CNT_W - BW) {1'b0}}, next_len};
+
+  // only the low bits are added, the upper part of the base being kept ready incremented
+  assign next_low = {1'b0, job_table_base[BEAT_SHIFT+:CNT_W]} + {1'b0, issued_run};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_len_q  <= {(BW + 1) {1'b0}};
+      run_beat_q <= {BA_W{1'b0}};
+      run_more_q <= 1'b0;
+      run_fits_q <= 1'b0;
+    end else begin
+      run_len_q  <= next_len;
+      run_beat_q <= {next_low[CNT_W] ? base_up_q : job_table_base[AW-1:BEAT_SHIFT+CNT_W],
+                   next_low[CNT_W-1:0]};
+      run_more_q <= (issued_run != total_q);
+      run_fits_q <= (next_room <= HALF_BEATS[CNT_W:0]);
+    end
+  end
+
+  assign run_fire = !req_valid_q && order_ready && !early_fire && cfg_q && job_run &&
+      !bad_all[run] && run_more_q && run_fits_q;
 
   // a request not yet offered is withdrawn once its job stops or its descriptor is no longer held
   assign cancel = req_valid_q &&
@@ -242,8 +275,8 @@ module rsy_dd_fetch_table (
         req_half_q    <= held;
       end else if (run_fire) begin
         req_valid_q <= 1'b1;
-        tab_req_addr  <= {run_beat, {BEAT_SHIFT{1'b0}}};
-        tab_req_len   <= run_len;
+        tab_req_addr  <= {run_beat_q, {BEAT_SHIFT{1'b0}}};
+        tab_req_len   <= run_len_q;
         req_half_q    <= run;
       end
     end
@@ -312,7 +345,7 @@ module rsy_dd_fetch_table (
           bad_q <= 1'b0;
         end else begin
           if (run_fire && is_run) begin
-            issued_q <= issued_q + {{(CNT_W - BW - 1) {1'b0}}, run_len};
+            issued_q <= issued_q + {{(CNT_W - BW - 1) {1'b0}}, run_len_q};
           end
           if (write_here) begin
             written_q <= written_q + 1'b1;
