@@ -312,3 +312,103 @@ bind rsy_dd_fetch_table rsy_dd_fetch_table_chk u_table_chk (
   .tab_rd_ready   (tab_rd_ready),
   .beat_keep      (beat_keep)
 );
+
+module rsy_dd_fetch_arb_chk #(
+  parameter int R = 16,
+  parameter int RW = 4,
+  parameter int KW = 4
+) (
+  input logic clk,
+  input logic rst_n,
+  input logic job_start,
+  input logic job_go,
+  input logic [R-1:0] gen_req,
+  input logic [R*KW-1:0] gen_key,
+  input logic [R-1:0] gen_grant,
+  input logic [R-1:0] leaf_req,
+  input logic pick_valid,
+  input logic [RW-1:0] pick_ring,
+  input logic win_valid,
+  input logic [RW-1:0] win_ring,
+  input logic [R-1:0] win_onehot,
+  input logic row_take,
+  input logic row_valid,
+  input logic [1:0] count_q
+);
+  logic least;
+
+  // the picked ring holds no more slots than any other candidate, ties to the lower ring
+  always_comb begin
+    least = leaf_req[pick_ring];
+    for (int other = 0; other < R; other++) begin
+      if (leaf_req[other] && (gen_key[other*KW+:KW] < gen_key[32'(pick_ring)*KW+:KW])) begin
+        least = 1'b0;
+      end
+      if (leaf_req[other] && (gen_key[other*KW+:KW] == gen_key[32'(pick_ring)*KW+:KW]) &&
+          (other < 32'(pick_ring))) begin
+        least = 1'b0;
+      end
+    end
+  end
+
+  a_pick_least :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> least);
+
+  a_pick_any :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_valid == (leaf_req != '0));
+
+  a_win_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    win_valid |-> win_onehot == (R'(1) << win_ring));
+
+  a_win_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    win_valid && job_go && !job_start |-> gen_req[win_ring]);
+
+  a_grant_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(gen_grant));
+
+  a_grant_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) (gen_grant & ~gen_req) == '0);
+
+  a_grant_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    |gen_grant |-> job_go && win_valid && (count_q < 2'd2));
+
+  a_grant_made :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    win_valid && job_go && (count_q < 2'd2) |-> |gen_grant);
+
+  a_take_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) row_take |-> row_valid);
+
+  a_queue_count :
+  assert property (@(posedge clk) disable iff (!rst_n) count_q <= 2'd2);
+
+  a_queue_flush :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !job_go || job_start |=> (count_q == 2'd0) && !win_valid);
+endmodule
+
+bind rsy_dd_fetch_arb rsy_dd_fetch_arb_chk #(
+  .R (RSY_DD_R),
+  .RW(RSY_DD_ROW_W),
+  .KW(KW)
+) u_arb_chk (
+  .clk       (clk),
+  .rst_n     (rst_n),
+  .job_start (job_start),
+  .job_go    (job_go),
+  .gen_req   (gen_req),
+  .gen_key   (gen_key),
+  .gen_grant (gen_grant),
+  .leaf_req  (leaf_req),
+  .pick_valid(pick_valid),
+  .pick_ring (pick_ring),
+  .win_valid (win_valid),
+  .win_ring  (win_ring),
+  .win_onehot(win_onehot),
+  .row_take  (row_take),
+  .row_valid (row_valid),
+  .count_q   (count_q)
+);

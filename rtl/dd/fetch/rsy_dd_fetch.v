@@ -135,7 +135,7 @@ module rsy_dd_fetch (
     end
   end
 
-  // the arbiter sees registered terms only, the row grant also this cycle's finds
+  // the generators and the fill arbiter see registered terms only, the AR also this cycle's finds
   assign stop_now = walk_range_next || tab_error_next;
   assign job_run = job_active && !job_stop && !halt_q;
   assign job_go = job_run && !stop_now;
@@ -175,8 +175,14 @@ module rsy_dd_fetch (
   wire [R-1:0] gen_grant;
 
   // fill arbiter, tags and AR
-  wire win_valid;
-  wire [RW-1:0] win_ring;
+  wire arb_valid;
+  wire arb_empty;
+  wire [BA_W-1:0] row_beat;
+  wire [BW:0] row_len;
+  wire [RW-1:0] row_ring;
+  wire [SW-1:0] row_slot;
+  wire row_first;
+  wire [LW-1:0] row_lane;
   wire row_valid;
   wire row_take;
   wire tag_avail;
@@ -253,8 +259,6 @@ module rsy_dd_fetch (
   genvar ring;
   generate
     for (ring = 0; ring < R; ring = ring + 1) begin : g_gen
-      assign gen_grant[ring] = row_take && (win_ring == ring);
-
       rsy_dd_fetch_gen u_gen (
         .clk         (clk),
         .rst_n       (rst_n),
@@ -283,11 +287,24 @@ module rsy_dd_fetch (
     .clk      (clk),
     .rst_n    (rst_n),
     .job_start(job_start),
+    .job_go   (job_run),
     .gen_req  (gen_req),
     .gen_key  (gen_key),
-    .win_take (row_take),
-    .win_valid(win_valid),
-    .win_ring (win_ring)
+    .gen_beat (gen_beat),
+    .gen_len  (gen_len),
+    .gen_slot (gen_slot),
+    .gen_first(gen_first),
+    .gen_lane (gen_lane),
+    .gen_grant(gen_grant),
+    .row_take (row_take),
+    .row_valid(arb_valid),
+    .row_beat (row_beat),
+    .row_len  (row_len),
+    .row_ring (row_ring),
+    .row_slot (row_slot),
+    .row_first(row_first),
+    .row_lane (row_lane),
+    .arb_empty(arb_empty)
   );
 
   rsy_dd_fetch_tags u_tags (
@@ -301,8 +318,8 @@ module rsy_dd_fetch (
     .tag_all_free(tag_all_free)
   );
 
-  // the winner is granted only while its request still stands
-  assign row_valid = win_valid && gen_req[win_ring] && !stop_now;
+  // a granted burst goes to the AR channel only while the job runs
+  assign row_valid = arb_valid && job_go;
 
   rsy_dd_fetch_ar u_ar (
     .clk               (clk),
@@ -321,12 +338,12 @@ module rsy_dd_fetch (
     .tab_req_len       (tab_req_len),
     .tab_take          (tab_take),
     .row_valid         (row_valid),
-    .row_beat          (gen_beat[win_ring*BA_W+:BA_W]),
-    .row_len           (gen_len[win_ring*(BW+1)+:BW+1]),
-    .row_ring          (win_ring),
-    .row_slot          (gen_slot[win_ring*SW+:SW]),
-    .row_first         (gen_first[win_ring]),
-    .row_lane          (gen_lane[win_ring*LW+:LW]),
+    .row_beat          (row_beat),
+    .row_len           (row_len),
+    .row_ring          (row_ring),
+    .row_slot          (row_slot),
+    .row_first         (row_first),
+    .row_lane          (row_lane),
     .row_take          (row_take),
     .tag_avail         (tag_avail),
     .tag_id            (tag_id),
@@ -342,7 +359,7 @@ module rsy_dd_fetch (
   );
 
   // a row request still in the AR register holds its tag, so it counts here
-  assign fetch_rows_idle = tag_all_free && tab_run_idle;
-  assign fetch_idle = tag_all_free && tab_idle;
+  assign fetch_rows_idle = tag_all_free && arb_empty && tab_run_idle;
+  assign fetch_idle = tag_all_free && arb_empty && tab_idle;
 
 endmodule
