@@ -830,6 +830,11 @@ task automatic test_reset_traffic();
       if (u_hbm.reads.size() > 0 && u_hbm.write_outstanding > 0) break;
       @(posedge clk);
     end
+    // the network can be between a job's last read and its first write
+    for (int unsigned waited = 0; waited < 20000; waited++) begin
+      if (u_hbm.reads.size() + u_hbm.write_outstanding > 0) break;
+      @(posedge clk);
+    end
     require(u_hbm.reads.size() + u_hbm.write_outstanding > 0, "nothing open at the reset");
     if (u_hbm.reads.size() > 0 && u_hbm.write_outstanding > 0) both_open++;
     reset_in_traffic(rnd.range(2, 12));
