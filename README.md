@@ -14,9 +14,13 @@ table, and are laid out whole at 2222 ps (450 MHz) with no negative slack at
 either corner. No data corruption or hang is known. The known issues below are
 missed targets and limits of the checks.
 
+The repository also holds a second top level, the tree dedispersion engine
+`rsy_dd_top`, which is described in its own section below. It is new work
+towards the next block of the requirements and not yet laid out.
+
 The RTL is Verilog-2005 and the testbench SystemVerilog. The specification is
-`doc/interface.rst`. The tool flow, and which tool runs each step, is described
-in `tools/README.rst`.
+`doc/interface.rst` (`doc/dd_interface.rst` for the dedispersion engine). The
+tool flow, and which tool runs each step, is described in `tools/README.rst`.
 
 ## Block diagram
 
@@ -78,14 +82,14 @@ in `doc/`: `doc/interface.rst` (specification), `doc/design.rst`,
 
 | Command | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on both builds, and the register header through the C compiler |
-| `make test` | Unit benches and the top-level suite on both builds in the simulator |
-| `make elab` | Synthesis elaboration of both builds: no latch, loop, undriven or multiply driven net |
+| `make lint` | Verilator `-Wall` and slang on both builds of both blocks, and the register headers through the C compiler |
+| `make test` | Unit benches and the top-level suites of both blocks on both builds in the simulator |
+| `make elab` | Synthesis elaboration of both builds of both blocks: no latch, loop, undriven or multiply driven net |
 | `make formal` | The ring, arbiter and scheduler proofs |
 | `make mutants` | Every deliberate test bug of `dv/mutants/mutants.tsv` against its test or proof |
 | `make coverage` | The top-level suite in Verilator: line, branch and cover-point coverage |
 | `make regress SEEDS=N` | N seeds per build of the random multi-queue test `random_queues` |
-| `make synth`, `make synth-small` | Full-size synthesis at 2222 ps on ASAP7 |
+| `make synth`, `make synth-small` | Full-size synthesis at 2222 ps on ASAP7 (`BLOCK=dd` for the dedispersion engine) |
 | `make pnr BUILD=large`, `BUILD=small` | Synthesis and layout of one build at both corners, then `make pnr-report` |
 | `make pnr-report BUILD=...` | Routed nets, DRC, setup and hold WNS and TNS per corner, area and cells of a layout |
 | `make equiv BUILD=... [NETLIST=...]` | Equivalence of a netlist (synthesized by default, or the routed `build/pnr/BUILD/rsy_top.v`) with the RTL |
@@ -221,3 +225,53 @@ netlist figures of 1.0 stand and were not measured again. Added in 1.0.1:
   small. The test fails visibly if the stall disappears.
 - Synthesis elaboration removes logic that no output reads before it looks for
   latches, so a latch in unread logic would not be reported by `make elab`.
+
+## Tree dedispersion engine
+
+The repository also holds a second top level, `rsy_dd_top`, the tree
+dedispersion engine that produces the time series Rousay-HSU's spectra are
+computed from. It reads a beam's filterbank over its own AXI4 master, computes
+Taylor tree sums for every dispersion trial in passes of up to log2 R steps,
+and writes one time series per trial back. Software drives it through an APB4
+register bank and one descriptor ring, one pass per descriptor. Its
+specification is `doc/dd_interface.rst`, and it shares the RAM, FIFO and reset
+synchronizer wrappers with Rousay-HSU.
+
+```
+ APB4 ──► rsy_dd_regs ── ring registers, controls ──► rsy_dd_job (descriptor ring, validation)
+                                                         │ job configuration
+ AXI AR ◄── rsy_dd_fetch (walker, R row generators, table read-ahead, fill arbiter, tags) ◄┘
+ AXI R ──► rsy_dd_rtn (tag table, beat counters, R row rings)
+                      │
+                      ▼
+           rsy_dd_tree (row readers, realignment, log2 R step stages, round, saturate)
+                      │
+                      ▼
+ AXI AW/W/B ◄── rsy_dd_out (beat assemblers, banked output buffer, bursts, completion) ──► irq
+```
+
+| Feature | Large | Small |
+| --- | --- | --- |
+| AXI data width | 512 | 256 |
+| Network rows R, steps per pass | 16, 1 to 4 | 8, 1 to 3 |
+| Output samples per cycle | 32 | 16 |
+| Channels | 16 to 4,096 | 8 to 1,024 |
+| Samples per row | up to 2^24 | up to 2^22 |
+| Outstanding 512-byte reads and writes | 64 and 64 | 32 and 32 |
+
+- Any pass from level s to s + k, 8- or 16-bit input, rounding to nearest
+  even with a shift of 0 to 15 and saturation to 16 bits with a count.
+- A per-row offset table on a first pass, read ahead of the walker, with its
+  first burst read while the previous job runs.
+- Every burst inside one 512-byte block, so none crosses 4 KB, whatever the
+  rows' 64-byte alignment.
+- Jobs one at a time in ring order, each reading only after the previous
+  completion is acknowledged, so a chain of passes needs no ordering flag.
+- Errors contained to their job (INVALID, RANGE, READ_ERROR, WRITE_ERROR,
+  ABORTED), ring halts on descriptor and completion errors, 64-bit counters
+  and a C register header, `sw/rsy_dd_regs.h`.
+
+The RTL is in `rtl/dd/`, with the file lists `rtl/rsy_dd_large.f` and
+`rtl/rsy_dd_small.f`. The testbench, models, checkers and tests are in
+`dv/dd/`. `make lint`, `make test` and `make elab` cover both builds of the
+engine, and `make synth BLOCK=dd` and `make synth-small BLOCK=dd` synthesize it.
