@@ -113,10 +113,10 @@ module rsy_dd_out_sched (
   reg [ROWS_W-1:0] rows_total_q;
   reg [ROWS_W-1:0] rows_issued_q;
 
-  // next burst of every row
+  // next burst of every row, and the row's start in the next super-group
   reg [R*BA_W-1:0] next_addr_q;
-  reg [R*BA_W-1:0] row_addr_q;
-  reg [R*NB_W-1:0] left_q;
+  reg [R*BA_W-1:0] row_next_q;
+  reg [R*NB_W-1:0] rest_q;
   reg [R*LEN_W-1:0] len_q;
   reg [R-1:0] last_q;
   reg [R*CNT_W-1:0] issued_q;
@@ -128,15 +128,21 @@ module rsy_dd_out_sched (
   reg cand_record_q;
   reg [ROW_W-1:0] cand_row_q;
   reg [BA_W-1:0] cand_next_q;
-  reg [BA_W-1:0] cand_row_addr_q;
-  reg [NB_W-1:0] cand_left_q;
-  reg [LEN_W-1:0] cand_len_q;
+  reg [NB_W-1:0] cand_rest_q;
+  reg [BW-1:0] cand_len_q;
   reg cand_last_q;
+
+  // row update, then the row's start one super-group on
   reg u2_valid_q;
   reg [ROW_W-1:0] u2_row_q;
   reg [BA_W-1:0] u2_next_q;
-  reg [BA_W-1:0] u2_row_addr_q;
+  reg u2_carry_q;
+  reg u2_advance_q;
+  reg [BA_W-1:0] u2_row_next_q;
   reg [NB_W-1:0] u2_left_q;
+  reg u3_valid_q;
+  reg [ROW_W-1:0] u3_row_q;
+  reg [BA_W-1:0] u3_row_next_q;
 
   reg [ROW_W-1:0] pick;
   reg [R-1:0] avail;
@@ -153,16 +159,15 @@ module rsy_dd_out_sched (
   wire drop;
   wire free;
   wire [BA_W-1:0] pick_next;
-  wire [BA_W-1:0] pick_row_addr;
-  wire [NB_W-1:0] pick_left;
+  wire [NB_W-1:0] pick_rest;
   wire [LEN_W-1:0] pick_len;
   wire pick_last;
-  wire [BA_W-1:0] step_next;
-  wire [BA_W-1:0] step_row_addr;
-  wire [NB_W-1:0] step_left;
+  wire [BA_W-1:0] cand_row_next;
   wire [LEN_W-1:0] u2_room;
   wire u2_fits;
   wire [LEN_W-1:0] u2_len;
+  wire [NB_W-1:0] u2_rest;
+  wire [BA_W-BW-1:0] u2_high;
 
   integer row;
 
@@ -232,14 +237,13 @@ module rsy_dd_out_sched (
   assign aw_busy = go || rec_start || !free;
 
   assign pick_next = next_addr_q[pick*BA_W+:BA_W];
-  assign pick_row_addr = row_addr_q[pick*BA_W+:BA_W];
-  assign pick_left = left_q[pick*NB_W+:NB_W];
+  assign pick_rest = rest_q[pick*NB_W+:NB_W];
   assign pick_len = len_q[pick*LEN_W+:LEN_W];
   assign pick_last = last_q[pick];
 
   assign wcmd_row = cand_row_q;
   assign wcmd_pos = cand_next_q[POS_W-1:0];
-  assign wcmd_last_beat = cand_len_q[BW-1:0] - 1'b1;
+  assign wcmd_last_beat = cand_len_q - 1'b1;
 
   // address channel
   always @(posedge clk or negedge rst_n) begin
@@ -270,11 +274,10 @@ module rsy_dd_out_sched (
 
   always @(posedge clk) begin
     if (go) begin
-      cand_row_q <= pick;
+      cand_row_q  <= pick;
       cand_next_q <= pick_next;
-      cand_row_addr_q <= pick_row_addr;
-      cand_left_q <= pick_left;
-      cand_len_q <= pick_len;
+      cand_rest_q <= pick_rest;
+      cand_len_q  <= pick_len[BW-1:0];
       cand_last_q <= pick_last;
     end
   end
@@ -362,17 +365,20 @@ module rsy_dd_out_sched (
     end
   end
 
-  // step past the burst, or to the row R rows on at a row's end
-  assign step_row_addr = cand_last_q ? cand_row_addr_q + row_step_q : cand_row_addr_q;
-  assign step_next = cand_last_q ? step_row_addr :
-      cand_next_q + {{(BA_W - LEN_W) {1'b0}}, cand_len_q};
-  assign step_left = cand_last_q ? cfg_nbeats : cand_left_q - {{(NB_W - LEN_W) {1'b0}}, cand_len_q};
+  // step to the next block, or to the row R rows on at a row's end.  Every
+  // burst but a row's last runs to its block end, so the step only carries
+  // into the block number, and that increment waits for the next stage.
+  // The row's next start is read here and not at go, because it is written
+  // in the cycle after the row leaves the update stage.
+  assign cand_row_next = row_next_q[cand_row_q*BA_W+:BA_W];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       u2_valid_q <= 1'b0;
+      u3_valid_q <= 1'b0;
     end else begin
       u2_valid_q <= (commit || setup_valid) && !job_start;
+      u3_valid_q <= u2_valid_q && u2_advance_q && !job_start;
     end
   end
 
@@ -380,13 +386,17 @@ module rsy_dd_out_sched (
     if (setup_valid) begin
       u2_row_q <= setup_row_q;
       u2_next_q <= setup_addr_q;
-      u2_row_addr_q <= setup_addr_q;
+      u2_carry_q <= 1'b0;
+      u2_advance_q <= 1'b1;
+      u2_row_next_q <= setup_addr_q;
       u2_left_q <= cfg_nbeats;
     end else if (commit) begin
       u2_row_q <= cand_row_q;
-      u2_next_q <= step_next;
-      u2_row_addr_q <= step_row_addr;
-      u2_left_q <= step_left;
+      u2_next_q <= cand_last_q ? cand_row_next : {cand_next_q[BA_W-1:BW], {BW{1'b0}}};
+      u2_carry_q <= !cand_last_q;
+      u2_advance_q <= cand_last_q;
+      u2_row_next_q <= cand_row_next;
+      u2_left_q <= cand_last_q ? cfg_nbeats : cand_rest_q;
     end
   end
 
@@ -394,14 +404,27 @@ module rsy_dd_out_sched (
   assign u2_room = BLOCK_BEATS - {1'b0, u2_next_q[BW-1:0]};
   assign u2_fits = (u2_left_q <= {{(NB_W - LEN_W) {1'b0}}, u2_room});
   assign u2_len  = u2_fits ? u2_left_q[LEN_W-1:0] : u2_room;
+  assign u2_rest = u2_left_q - {{(NB_W - LEN_W) {1'b0}}, u2_room};
+  assign u2_high = u2_next_q[BA_W-1:BW] + {{(BA_W - BW - 1) {1'b0}}, u2_carry_q};
 
   always @(posedge clk) begin
     if (u2_valid_q) begin
-      next_addr_q[u2_row_q*BA_W+:BA_W] <= u2_next_q;
-      row_addr_q[u2_row_q*BA_W+:BA_W] <= u2_row_addr_q;
-      left_q[u2_row_q*NB_W+:NB_W] <= u2_left_q;
+      next_addr_q[u2_row_q*BA_W+:BA_W] <= {u2_high, u2_next_q[BW-1:0]};
+      rest_q[u2_row_q*NB_W+:NB_W] <= u2_rest;
       len_q[u2_row_q*LEN_W+:LEN_W] <= u2_len;
       last_q[u2_row_q] <= u2_fits;
+    end
+  end
+
+  // the super-group step is added in a stage of its own
+  always @(posedge clk) begin
+    u3_row_q <= u2_row_q;
+    u3_row_next_q <= u2_row_next_q + row_step_q;
+  end
+
+  always @(posedge clk) begin
+    if (u3_valid_q) begin
+      row_next_q[u3_row_q*BA_W+:BA_W] <= u3_row_next_q;
     end
   end
 
