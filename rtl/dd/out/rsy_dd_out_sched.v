@@ -248,23 +248,17 @@ module rsy_dd_out_sched (
   // address channel
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cand_valid_q <= 1'b0;
+      cand_valid_q   <= 1'b0;
       cand_offered_q <= 1'b0;
-      cand_record_q <= 1'b0;
-      axi_awaddr <= {AW{1'b0}};
-      axi_awlen <= 8'd0;
+      cand_record_q  <= 1'b0;
     end else if (go) begin
-      cand_valid_q <= 1'b1;
+      cand_valid_q   <= 1'b1;
       cand_offered_q <= 1'b0;
-      cand_record_q <= 1'b0;
-      axi_awaddr <= {pick_next, {BEAT_SHIFT{1'b0}}};
-      axi_awlen <= {{(8 - LEN_W) {1'b0}}, pick_len - 1'b1};
+      cand_record_q  <= 1'b0;
     end else if (rec_start) begin
-      cand_valid_q <= 1'b1;
+      cand_valid_q   <= 1'b1;
       cand_offered_q <= 1'b0;
-      cand_record_q <= 1'b1;
-      axi_awaddr <= job_desc_addr;
-      axi_awlen <= RECORD_LEN;
+      cand_record_q  <= 1'b1;
     end else if (free) begin
       cand_valid_q <= 1'b0;
     end else if (axi_awvalid) begin
@@ -272,8 +266,20 @@ module rsy_dd_out_sched (
     end
   end
 
+  // the burst's fields load in every free cycle, so that go drives only the
+  // valid flags and not the wide enables
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      axi_awaddr <= {AW{1'b0}};
+      axi_awlen  <= 8'd0;
+    end else if (free) begin
+      axi_awaddr <= rec_start ? job_desc_addr : {pick_next, {BEAT_SHIFT{1'b0}}};
+      axi_awlen  <= rec_start ? RECORD_LEN : {{(8 - LEN_W) {1'b0}}, pick_len - 1'b1};
+    end
+  end
+
   always @(posedge clk) begin
-    if (go) begin
+    if (free) begin
       cand_row_q  <= pick;
       cand_next_q <= pick_next;
       cand_rest_q <= pick_rest;
