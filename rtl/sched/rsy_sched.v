@@ -232,7 +232,6 @@ module rsy_sched (
     .q_reserve_ok   (cand_q_reserve_ok),
     .slot_free      (slot_free),
     .charge_valid   (lkp_charge_valid),
-    .charge_slot    (lkp_charge_slot),
     .charge_queue   (charge_queue),
     .charge_cycles  (lkp_charge_cycles),
     .visit_valid    (visit_valid),

@@ -19,7 +19,6 @@ module rsy_sched_drr (
   q_reserve_ok,
   slot_free,
   charge_valid,
-  charge_slot,
   charge_queue,
   charge_cycles,
   visit_valid,
@@ -36,7 +35,6 @@ module rsy_sched_drr (
 
   localparam QN = RSY_QUEUES;
   localparam QW = RSY_QW;
-  localparam JS = RSY_JOB_SLOTS;
   localparam DW = RSY_DEFICIT_W;
   localparam NW = RSY_NBINS_W;
   localparam UW = RSY_QUANTUM_W;
@@ -67,7 +65,6 @@ module rsy_sched_drr (
   input wire slot_free;
 
   input wire charge_valid;
-  input wire charge_slot;
   input wire [QW-1:0] charge_queue;
   input wire [CW-1:0] charge_cycles;
 
@@ -298,35 +295,40 @@ module rsy_sched_drr (
     end
   end
 
-  // Charges wait in one entry per slot. The apply stage takes one entry when it
-  // is empty, reads and subtracts, and the write stage stores the result. The
-  // apply stage holds its charge while the queue is in the visit pipeline or
-  // being written, because a visit would overwrite the deficit with its own
-  // copy, and it retries every cycle so that it meets the one free cycle per
-  // round when the visits stream. A visit that reads the queue in the write
-  // cycle takes the written value instead.
-  reg [JS-1:0] pend_valid_q;
-  reg [JS*QW-1:0] pend_queue_q;
-  reg [JS*CW-1:0] pend_cycles_q;
-  reg pick_last_q;
+  // Charges wait in one entry per queue, and a charge that finds its queue's
+  // entry occupied is added to it, saturating at 2^26 - 1. Subtracting the sum
+  // once gives the same deficit as subtracting each charge in turn, because the
+  // saturated sum already reaches the floor from any deficit. The apply stage
+  // takes one entry, picked round-robin, when it is empty, reads and subtracts,
+  // and the write stage stores the result. The apply stage holds its charge
+  // while the queue is in the visit pipeline or being written, because a visit
+  // would overwrite the deficit with its own copy, and it retries every cycle so
+  // that it meets the one free cycle per round when the visits stream. A visit
+  // that reads the queue in the write cycle takes the written value instead.
+  wire [QN-1:0] pend_valid_q;
+  wire [QN*DW-1:0] pend_amount_q;
+  reg [QW-1:0] pick_last_q;
   reg apply_valid_q;
   reg [QN-1:0] apply_select_q;
-  reg [CW-1:0] apply_cycles_q;
+  reg [DW-1:0] apply_amount_q;
   reg write_valid_q;
   reg [QN-1:0] write_select_q;
   reg [DW-LW-1:0] write_high_q;
-  reg [CW-LW-1:0] write_cycles_q;
+  reg [DW-LW-1:0] write_amount_q;
   reg [LW-1:0] write_low_q;
   reg write_borrow_q;
   reg [QN-1:0] busy;
   reg [DW-1:0] apply_value;
+  reg [QW-1:0] pick_queue;
+  reg [QW-1:0] pick_index;
+  reg [DW-1:0] pick_amount;
   wire pick_valid;
-  wire pick_slot;
-  wire [QW-1:0] pick_queue;
   wire pick_load;
+  wire [QN-1:0] pick_take;
+  wire [QN-1:0] charge_select;
   wire apply_valid;
   wire [LW:0] apply_low;
-  wire [DW-LW:0] write_high;
+  wire [DW-LW+1:0] write_high;
 
   always @(*) begin
     busy = v2_valid_q ? v2_select_q : {QN{1'b0}};
@@ -347,11 +349,30 @@ module rsy_sched_drr (
   // apply, unless the queue is in the visit pipeline
   assign apply_valid = apply_valid_q && !(|(apply_select_q & busy));
 
-  // pick: alternate between the slots
-  assign pick_valid  = |pend_valid_q;
-  assign pick_slot   = pend_valid_q[1] && (!pend_valid_q[0] || !pick_last_q);
-  assign pick_queue  = pend_queue_q[pick_slot*QW+:QW];
-  assign pick_load   = pick_valid && !apply_valid_q;
+  // pick: the first waiting queue after the last one taken
+  always @(*) begin
+    pick_queue = pick_last_q;
+    for (index = QN; index > 0; index = index - 1) begin
+      pick_index = pick_last_q + index[QW-1:0];
+      if (pend_valid_q[pick_index]) begin
+        pick_queue = pick_index;
+      end
+    end
+  end
+
+  always @(*) begin
+    pick_amount = {DW{1'b0}};
+    for (index = 0; index < QN; index = index + 1) begin
+      if (pick_queue == index[QW-1:0]) begin
+        pick_amount = pend_amount_q[index*DW+:DW];
+      end
+    end
+  end
+
+  assign pick_valid = |pend_valid_q;
+  assign pick_load = pick_valid && !apply_valid_q;
+  assign pick_take = pick_load ? ({{(QN - 1) {1'b0}}, 1'b1} << pick_queue) : {QN{1'b0}};
+  assign charge_select = charge_valid ? ({{(QN - 1) {1'b0}}, 1'b1} << charge_queue) : {QN{1'b0}};
 
   always @(*) begin
     apply_value = {DW{1'b0}};
@@ -363,12 +384,13 @@ module rsy_sched_drr (
   end
 
   // The subtract is split after bit LW, with the borrow registered between the
-  // stages, so that neither stage holds the whole carry chain.
-  assign apply_low = {1'b0, apply_value[LW-1:0]} - {1'b0, apply_cycles_q[LW-1:0]};
-  assign write_high = {write_high_q[DW-LW-1], write_high_q} - {{(DW - CW + 1) {1'b0}}, write_cycles_q}
-                    - {{(DW - LW) {1'b0}}, write_borrow_q};
-  assign write_value = (write_high[DW-LW] != write_high[DW-LW-1]) ? DEFICIT_MIN
-                                                                  : {write_high[DW-LW-1:0], write_low_q};
+  // stages, so that neither stage holds the whole carry chain. The high half
+  // can only fall, so the floor is the one saturation.
+  assign apply_low = {1'b0, apply_value[LW-1:0]} - {1'b0, apply_amount_q[LW-1:0]};
+  assign write_high = {{2{write_high_q[DW-LW-1]}}, write_high_q} - {2'b00, write_amount_q}
+                    - {{(DW - LW + 1) {1'b0}}, write_borrow_q};
+  assign write_value = (write_high[DW-LW+1:DW-LW-1] != 3'b000 && write_high[DW-LW+1:DW-LW-1] != 3'b111)
+                     ? DEFICIT_MIN : {write_high[DW-LW-1:0], write_low_q};
 
   // a visit that reads the queue being written takes the new value
   assign visit_deficit = (write_valid_q && write_select_q[visit_ptr_q]) ? write_value
@@ -376,17 +398,14 @@ module rsy_sched_drr (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pend_valid_q <= {JS{1'b0}};
-      pend_queue_q <= {(JS * QW) {1'b0}};
-      pend_cycles_q <= {(JS * CW) {1'b0}};
-      pick_last_q <= 1'b0;
+      pick_last_q <= {QW{1'b0}};
       apply_valid_q <= 1'b0;
       apply_select_q <= {QN{1'b0}};
-      apply_cycles_q <= {CW{1'b0}};
+      apply_amount_q <= {DW{1'b0}};
       write_valid_q <= 1'b0;
       write_select_q <= {QN{1'b0}};
       write_high_q <= {(DW - LW) {1'b0}};
-      write_cycles_q <= {(CW - LW) {1'b0}};
+      write_amount_q <= {(DW - LW) {1'b0}};
       write_low_q <= {LW{1'b0}};
       write_borrow_q <= 1'b0;
     end else begin
@@ -396,32 +415,55 @@ module rsy_sched_drr (
         apply_valid_q <= 1'b0;
       end
       if (pick_load) begin
-        pick_last_q <= pick_slot;
-        apply_select_q <= {{(QN - 1) {1'b0}}, 1'b1} << pick_queue;
-        apply_cycles_q <= pend_cycles_q[pick_slot*CW+:CW];
+        pick_last_q <= pick_queue;
+        apply_select_q <= pick_take;
+        apply_amount_q <= pick_amount;
       end
 
       write_valid_q <= apply_valid;
       write_select_q <= apply_select_q;
       write_high_q <= apply_value[DW-1:LW];
-      write_cycles_q <= apply_cycles_q[CW-1:LW];
+      write_amount_q <= apply_amount_q[DW-1:LW];
       write_low_q <= apply_low[LW-1:0];
       write_borrow_q <= apply_low[LW];
-
-      // a charge that arrives as its slot's entry is taken wins
-      if (pick_load) begin
-        pend_valid_q[pick_slot] <= 1'b0;
-      end
-      if (charge_valid) begin
-        pend_valid_q[charge_slot] <= 1'b1;
-        pend_queue_q[charge_slot*QW+:QW] <= charge_queue;
-        pend_cycles_q[charge_slot*CW+:CW] <= charge_cycles;
-      end
     end
   end
 
-  // deficit registers, one writer per queue and cycle
+  // waiting charges, one entry per queue
   genvar queue;
+  generate
+    for (queue = 0; queue < QN; queue = queue + 1) begin : g_pend
+      reg valid_q;
+      reg [DW-1:0] amount_q;
+      wire [DW:0] sum;
+
+      // the entry is kept at zero while empty, so the sum needs no select, and a
+      // charge that arrives as the entry is taken starts a new sum
+      assign sum = {1'b0, amount_q} + {{(DW - CW + 1) {1'b0}}, charge_cycles};
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          valid_q  <= 1'b0;
+          amount_q <= {DW{1'b0}};
+        end else if (charge_select[queue]) begin
+          valid_q <= 1'b1;
+          if (pick_take[queue]) begin
+            amount_q <= {{(DW - CW) {1'b0}}, charge_cycles};
+          end else begin
+            amount_q <= sum[DW] ? {DW{1'b1}} : sum[DW-1:0];
+          end
+        end else if (pick_take[queue]) begin
+          valid_q  <= 1'b0;
+          amount_q <= {DW{1'b0}};
+        end
+      end
+
+      assign pend_valid_q[queue] = valid_q;
+      assign pend_amount_q[queue*DW+:DW] = amount_q;
+    end
+  endgenerate
+
+  // deficit registers, one writer per queue and cycle
   generate
     for (queue = 0; queue < QN; queue = queue + 1) begin : g_deficit
       reg [DW-1:0] value_q;
