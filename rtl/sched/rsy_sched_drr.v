@@ -306,7 +306,7 @@ module rsy_sched_drr (
   // that it meets the one free cycle per round when the visits stream. A visit
   // that reads the queue in the write cycle takes the written value instead.
   wire [QN-1:0] pend_valid_q;
-  wire [QN*DW-1:0] pend_amount_q;
+  wire [QN*DW-1:0] pend_amount;
   reg [QW-1:0] pick_last_q;
   reg apply_valid_q;
   reg [QN-1:0] apply_select_q;
@@ -364,7 +364,7 @@ module rsy_sched_drr (
     pick_amount = {DW{1'b0}};
     for (index = 0; index < QN; index = index + 1) begin
       if (pick_queue == index[QW-1:0]) begin
-        pick_amount = pend_amount_q[index*DW+:DW];
+        pick_amount = pend_amount[index*DW+:DW];
       end
     end
   end
@@ -434,32 +434,56 @@ module rsy_sched_drr (
   generate
     for (queue = 0; queue < QN; queue = queue + 1) begin : g_pend
       reg valid_q;
-      reg [DW-1:0] amount_q;
-      wire [DW:0] sum;
+      reg [LW-1:0] low_q;
+      reg [DW-LW-1:0] high_q;
+      reg carry_q;
+      wire [LW:0] low_sum;
+      wire [DW-LW:0] high_sum;
+      wire [DW-LW:0] high_settled;
+      wire full;
 
-      // the entry is kept at zero while empty, so the sum needs no select, and a
-      // charge that arrives as the entry is taken starts a new sum
-      assign sum = {1'b0, amount_q} + {{(DW - CW + 1) {1'b0}}, charge_cycles};
+      // The sum is kept in two halves, with the carry out of the low half added
+      // to the high half at the next charge or when the entry is taken, so that
+      // neither add holds the whole carry chain. A high half that overflows
+      // saturates the entry.
+      assign low_sum = {1'b0, low_q} + {1'b0, charge_cycles[LW-1:0]};
+      assign high_sum = {1'b0, high_q} + {{(DW - CW + 1) {1'b0}}, charge_cycles[CW-1:LW]}
+                      + {{(DW - LW) {1'b0}}, carry_q};
+      assign full = high_sum[DW-LW];
+      assign high_settled = {1'b0, high_q} + {{(DW - LW) {1'b0}}, carry_q};
 
+      // an empty entry is kept at zero, so a charge adds without a select
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          valid_q  <= 1'b0;
-          amount_q <= {DW{1'b0}};
+          valid_q <= 1'b0;
+          low_q   <= {LW{1'b0}};
+          high_q  <= {(DW - LW) {1'b0}};
+          carry_q <= 1'b0;
         end else if (charge_select[queue]) begin
           valid_q <= 1'b1;
           if (pick_take[queue]) begin
-            amount_q <= {{(DW - CW) {1'b0}}, charge_cycles};
+            low_q   <= charge_cycles[LW-1:0];
+            high_q  <= {{(DW - CW) {1'b0}}, charge_cycles[CW-1:LW]};
+            carry_q <= 1'b0;
+          end else if (full) begin
+            low_q   <= {LW{1'b1}};
+            high_q  <= {(DW - LW) {1'b1}};
+            carry_q <= 1'b0;
           end else begin
-            amount_q <= sum[DW] ? {DW{1'b1}} : sum[DW-1:0];
+            low_q   <= low_sum[LW-1:0];
+            high_q  <= high_sum[DW-LW-1:0];
+            carry_q <= low_sum[LW];
           end
         end else if (pick_take[queue]) begin
-          valid_q  <= 1'b0;
-          amount_q <= {DW{1'b0}};
+          valid_q <= 1'b0;
+          low_q   <= {LW{1'b0}};
+          high_q  <= {(DW - LW) {1'b0}};
+          carry_q <= 1'b0;
         end
       end
 
       assign pend_valid_q[queue] = valid_q;
-      assign pend_amount_q[queue*DW+:DW] = amount_q;
+      assign pend_amount[queue*DW+:DW] = high_settled[DW-LW] ? {DW{1'b1}} : {high_settled[DW-LW-1:0], low_q};
     end
   endgenerate
 
