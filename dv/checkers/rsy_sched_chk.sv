@@ -417,31 +417,28 @@ bind rsy_sched rsy_sched_chk #(
 module rsy_sched_drr_chk #(
   parameter int QN = 8,
   parameter int QW = 3,
-  parameter int JS = 2,
   parameter int CW = 24,
   parameter int DW = 26,
-  parameter int ENTRY_WAIT = 7,
+  parameter int ENTRY_WAIT = 6 * QN - 1,
   parameter int APPLY_WAIT = 4
 ) (
   input logic clk,
   input logic rst_n,
   input logic charge_valid,
-  input logic charge_slot,
   input logic [QW-1:0] charge_queue,
   input logic [CW-1:0] charge_cycles,
-  input logic [JS-1:0] pend_valid_q,
-  input logic [JS*QW-1:0] pend_queue_q,
-  input logic [JS*CW-1:0] pend_cycles_q,
+  input logic [QN-1:0] pend_valid_q,
+  input logic [QN*DW-1:0] pend_amount,
   input logic pick_load,
-  input logic pick_slot,
+  input logic [QW-1:0] pick_queue,
   input logic apply_valid_q,
   input logic apply_valid,
   input logic [QN-1:0] apply_select_q,
-  input logic [CW-1:0] apply_cycles_q,
+  input logic [DW-1:0] apply_amount_q,
   input logic write_valid_q,
   input logic [QN-1:0] write_select_q,
   input logic [DW-DW/2-1:0] write_high_q,
-  input logic [CW-DW/2-1:0] write_cycles_q,
+  input logic [DW-DW/2-1:0] write_amount_q,
   input logic [DW/2-1:0] write_low_q,
   input logic write_borrow_q,
   input logic v2_valid_q,
@@ -453,95 +450,104 @@ module rsy_sched_drr_chk #(
 );
 
   localparam int LW = DW / 2;
-  localparam logic [DW-1:0] DEFICIT_MIN = {1'b1, {(DW - 1) {1'b0}}};
+  localparam longint SUM_MAX = (longint'(1) << DW) - 1;
+  localparam longint DEFICIT_FLOOR = -(longint'(1) << (DW - 1));
 
   logic [QN-1:0] visit_write;
 
   assign visit_write = ((v2_valid_q && !v2_take) ? v2_select_q : '0) | (disp_commit ? d_select_q : '0);
 
-  // every charge followed from its slot entry to its queue's deficit
-  logic [JS-1:0] entry_valid_q;
-  logic [QW-1:0] entry_queue_q[JS];
-  logic [CW-1:0] entry_cycles_q[JS];
-  logic [7:0] entry_age_q[JS];
+  // Every charge is followed from its queue's entry to the deficit. The model
+  // keeps the exact sum of the charges waiting per queue, and the deficit after
+  // the write must equal the specification's arithmetic, each charge subtracted
+  // in turn with the floor at -2^25, which is the floor of the whole sum.
+  logic [QN-1:0] entry_valid_q;
+  longint entry_sum_q[QN];
+  logic [7:0] entry_age_q[QN];
   logic held_valid_q;
   logic [QW-1:0] held_queue_q;
-  logic [CW-1:0] held_cycles_q;
+  longint held_sum_q;
   logic [7:0] apply_wait_q;
   logic stored_valid_q;
   logic [QW-1:0] stored_queue_q;
   logic [DW-1:0] stored_value_q;
   logic [DW-1:0] stored_before_q;
-  logic [CW-1:0] stored_cycles_q;
+  logic [DW-1:0] stored_amount_q;
   logic [LW:0] stored_low_q;
-  logic [2:0] issued_q;
-  logic [2:0] written_q;
   logic [DW-1:0] held_deficit;
-  logic [DW+1:0] held_diff;
+  logic [DW-1:0] held_amount;
   logic [DW-1:0] held_result;
-  logic [2:0] in_flight;
-  logic [JS-1:0] entry_error;
+  logic [QN-1:0] entry_error;
   logic wait_over;
+  logic pick_error;
+
+  function automatic logic [DW-1:0] saturated(longint sum);
+    return (sum > SUM_MAX) ? DW'(SUM_MAX) : DW'(sum);
+  endfunction
+
+  function automatic logic [DW-1:0] after_charges(logic [DW-1:0] deficit, longint sum);
+    longint value;
+    value = longint'($signed(deficit)) - sum;
+    return (value < DEFICIT_FLOOR) ? DW'(DEFICIT_FLOOR) : DW'(value);
+  endfunction
 
   assign held_deficit = q_deficit[held_queue_q*DW+:DW];
-  assign held_diff = {{2{held_deficit[DW-1]}}, held_deficit} - (DW + 2)'(held_cycles_q);
-  assign held_result = (held_diff[DW+1:DW-1] == 3'b000 || held_diff[DW+1:DW-1] == 3'b111)
-                     ? held_diff[DW-1:0] : DEFICIT_MIN;
-  assign in_flight = 3'(pend_valid_q[0]) + 3'(pend_valid_q[JS-1]) + 3'(apply_valid_q) +
-                     3'(write_valid_q);
+  assign held_amount = saturated(held_sum_q);
+  assign held_result = after_charges(held_deficit, held_sum_q);
+  assign pick_error = pick_load && !entry_valid_q[pick_queue];
 
   always_comb begin
     wait_over = apply_wait_q > 8'(APPLY_WAIT);
-    for (int s = 0; s < JS; s++) begin
-      entry_error[s] = pend_valid_q[s] != entry_valid_q[s] ||
-                       (entry_valid_q[s] && (pend_queue_q[s*QW+:QW] != entry_queue_q[s] ||
-                                             pend_cycles_q[s*CW+:CW] != entry_cycles_q[s]));
-      if (entry_valid_q[s] && entry_age_q[s] > 8'(ENTRY_WAIT)) wait_over = 1'b1;
+    for (int q = 0; q < QN; q++) begin
+      entry_error[q] = pend_valid_q[q] != entry_valid_q[q] ||
+                       pend_amount[q*DW+:DW] != (entry_valid_q[q] ? saturated(entry_sum_q[q]) : '0);
+      if (entry_valid_q[q] && entry_age_q[q] > 8'(ENTRY_WAIT)) wait_over = 1'b1;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       entry_valid_q <= '0;
-      for (int s = 0; s < JS; s++) begin
-        entry_queue_q[s] <= '0;
-        entry_cycles_q[s] <= '0;
-        entry_age_q[s] <= '0;
+      for (int q = 0; q < QN; q++) begin
+        entry_sum_q[q] <= 0;
+        entry_age_q[q] <= '0;
       end
       held_valid_q <= 1'b0;
       held_queue_q <= '0;
-      held_cycles_q <= '0;
+      held_sum_q <= 0;
       apply_wait_q <= '0;
       stored_valid_q <= 1'b0;
       stored_queue_q <= '0;
       stored_value_q <= '0;
       stored_before_q <= '0;
-      stored_cycles_q <= '0;
+      stored_amount_q <= '0;
       stored_low_q <= '0;
-      issued_q <= '0;
-      written_q <= '0;
     end else begin
-      issued_q <= issued_q + 3'(charge_valid);
-      written_q <= written_q + 3'(write_valid_q);
-      for (int s = 0; s < JS; s++) begin
-        if (entry_valid_q[s] && entry_age_q[s] != 8'hff) entry_age_q[s] <= entry_age_q[s] + 8'd1;
+      for (int q = 0; q < QN; q++) begin
+        if (entry_valid_q[q] && entry_age_q[q] != 8'hff) entry_age_q[q] <= entry_age_q[q] + 8'd1;
       end
       if (!apply_valid_q || apply_valid) apply_wait_q <= '0;
       else if (apply_wait_q != 8'hff) apply_wait_q <= apply_wait_q + 8'd1;
 
       if (pick_load) begin
-        entry_valid_q[pick_slot] <= 1'b0;
-        held_valid_q <= entry_valid_q[pick_slot];
-        held_queue_q <= entry_queue_q[pick_slot];
-        held_cycles_q <= entry_cycles_q[pick_slot];
+        entry_valid_q[pick_queue] <= 1'b0;
+        entry_sum_q[pick_queue] <= 0;
+        held_valid_q <= entry_valid_q[pick_queue];
+        held_queue_q <= pick_queue;
+        held_sum_q <= entry_sum_q[pick_queue];
       end else if (apply_valid) begin
         held_valid_q <= 1'b0;
       end
+
+      // a charge joins its queue's waiting sum, or starts one as the entry is taken
       if (charge_valid) begin
-        entry_valid_q[charge_slot] <= 1'b1;
-        entry_queue_q[charge_slot] <= charge_queue;
-        entry_cycles_q[charge_slot] <= charge_cycles;
-        entry_age_q[charge_slot] <= '0;
+        entry_valid_q[charge_queue] <= 1'b1;
+        if (!entry_valid_q[charge_queue] || (pick_load && pick_queue == charge_queue)) begin
+          entry_sum_q[charge_queue] <= longint'(charge_cycles);
+          entry_age_q[charge_queue] <= '0;
+        end else begin
+          entry_sum_q[charge_queue] <= entry_sum_q[charge_queue] + longint'(charge_cycles);
+        end
       end
 
       // the result is due in the deficit two cycles after the apply
@@ -550,8 +556,8 @@ module rsy_sched_drr_chk #(
         stored_queue_q <= held_queue_q;
         stored_value_q <= held_result;
         stored_before_q <= held_deficit;
-        stored_cycles_q <= held_cycles_q;
-        stored_low_q <= {1'b0, held_deficit[LW-1:0]} - {1'b0, held_cycles_q[LW-1:0]};
+        stored_amount_q <= held_amount;
+        stored_low_q <= {1'b0, held_deficit[LW-1:0]} - {1'b0, held_amount[LW-1:0]};
       end
     end
   end
@@ -578,19 +584,18 @@ module rsy_sched_drr_chk #(
     write_valid_q |-> (write_select_q & visit_write) == '0)
   else $error("sched: a visit wrote a deficit in the cycle its charge was written");
 
-  a_charge_not_replaced :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    charge_valid |-> !pend_valid_q[charge_slot] || (pick_load && pick_slot == charge_slot))
-  else $error("sched: a charge replaced one of its slot still waiting");
+  a_charge_pick :
+  assert property (@(posedge clk) disable iff (!rst_n) !pick_error)
+  else $error("sched: the apply stage took an empty charge entry");
 
   a_charge_held :
   assert property (@(posedge clk) disable iff (!rst_n) entry_error == '0)
-  else $error("sched: a slot's waiting charge differs from the charge issued");
+  else $error("sched: a queue's waiting charge differs from the saturated sum of its charges");
 
   a_charge_applied :
   assert property (@(posedge clk) disable iff (!rst_n)
     (apply_valid_q == held_valid_q) &&
-    (!held_valid_q || (apply_select_q == QN'(1) << held_queue_q && apply_cycles_q == held_cycles_q)) &&
+    (!held_valid_q || (apply_select_q == QN'(1) << held_queue_q && apply_amount_q == held_amount)) &&
     (!apply_valid || (visit_write & apply_select_q) == '0) &&
     (!stored_valid_q || (write_valid_q && write_select_q == QN'(1) << stored_queue_q)))
   else $error("sched: a charge was applied to another queue, with another amount or twice");
@@ -598,22 +603,18 @@ module rsy_sched_drr_chk #(
   a_charge_split :
   assert property (@(posedge clk) disable iff (!rst_n)
     stored_valid_q |-> write_high_q == stored_before_q[DW-1:LW] &&
-                       write_cycles_q == stored_cycles_q[CW-1:LW] &&
+                       write_amount_q == stored_amount_q[DW-1:LW] &&
                        {write_borrow_q, write_low_q} == stored_low_q)
   else $error("sched: the write stage does not hold the deficit and charge read at the apply");
 
   a_charge_stored :
   assert property (@(posedge clk) disable iff (!rst_n)
     check_valid_q |-> q_deficit[check_queue_q*DW+:DW] == check_value_q)
-  else $error("sched: a deficit after its charge differs from the saturated difference");
-
-  a_charge_count :
-  assert property (@(posedge clk) disable iff (!rst_n) 3'(issued_q - written_q) == in_flight)
-  else $error("sched: charges issued and charges written differ by more than those held");
+  else $error("sched: a deficit after its charges differs from subtracting each with the floor");
 
   a_charge_wait :
   assert property (@(posedge clk) disable iff (!rst_n) !wait_over)
-  else $error("sched: a charge waited more than %0d cycles in its slot entry or %0d in the apply stage",
+  else $error("sched: a charge waited more than %0d cycles in its queue's entry or %0d in the apply stage",
               ENTRY_WAIT, APPLY_WAIT);
 
 endmodule
@@ -621,7 +622,6 @@ endmodule
 bind rsy_sched_drr rsy_sched_drr_chk #(
   .QN(RSY_QUEUES),
   .QW(RSY_QW),
-  .JS(RSY_JOB_SLOTS),
   .CW(RSY_CHARGE_W),
   .DW(RSY_DEFICIT_W)
 ) u_drr_chk (

@@ -983,6 +983,118 @@ module rsy_sched_tb;
     check(turnover_streaming > 0, "no trial had a charge waiting while the visits ran");
   endtask
 
+  // Charges for one queue arrive back to back, so that each finds an earlier one still
+  // waiting. The lookup unit cannot send these, so they are driven here directly. Every
+  // deficit must equal the specification's arithmetic, each charge subtracted in turn with
+  // the floor at -2^25.
+  task automatic charge_burst(int slots[$], int amounts[$], int gaps[$]);
+    for (int i = 0; i < slots.size(); i++) begin
+      charge_now(slots[i], amounts[i]);
+      next_cycle();
+      repeat (gaps[i]) next_cycle();
+    end
+  endtask
+
+  task automatic test_stacked();
+    int s0;
+    int s1;
+    int slots[$];
+    int amounts[$];
+    int gaps[$];
+    longint expect_0;
+    longint expect_1;
+    string what;
+    $display("test: charges for one queue while an earlier one waits");
+
+    // queue 0 holds a job in one slot and is blocked, while the visits stream on the other
+    post_many(0, 3, B);
+    set_queue(0, 4 * B, 10);
+    hold_jobs = 1'b1;
+    cand_q_enable[0] = 1'b1;
+    wait_dispatches(1, 4000);
+    s0 = (job_live[0] && job_queue[0] == 0) ? 0 : 1;
+    cand_q_drain[0] = 1'b1;
+    wait_held(0, 400);
+    wait_cycles(2 * QN);
+
+    // bursts of three to five charges at every phase of the visit round, some with a gap
+    for (int length = 3; length <= 5; length++) begin
+      for (int phase = 0; phase < 2 * QN; phase++) begin
+        for (int i = 0; i < 4 * QN && dut.u_drr.visit_ptr_q != 0; i++) @(negedge clk);
+        check(dut.u_drr.visit_ptr_q == 0, "visits running");
+        wait_cycles(phase);
+        @(posedge clk);
+        #1;
+        expect_0 = $signed(deficit_of(0));
+        slots.delete();
+        amounts.delete();
+        gaps.delete();
+        for (int k = 0; k < length; k++) begin
+          slots.push_back(s0);
+          amounts.push_back(11 * (k + 1) + 3 * phase + length);
+          gaps.push_back((phase % 3 == 2 && k == 0) ? 1 : 0);
+          expect_0 = after_charge(expect_0, amounts[k]);
+        end
+        charge_burst(slots, amounts, gaps);
+        wait_cycles(8 * QN);
+        what = $sformatf("burst of %0d at phase %0d", length, phase);
+        check($signed(deficit_of(0)) == expect_0,
+              $sformatf("%0s: queue 0 deficit %0d, expected %0d", what, $signed(deficit_of(0)), expect_0));
+      end
+    end
+
+    // queue 1 takes the other slot, and both slots charge both queues interleaved
+    post_many(1, 2, B);
+    set_queue(1, 4 * B, 10);
+    cand_q_enable[1] = 1'b1;
+    wait_dispatches(1, 4000);
+    s1 = 1 - s0;
+    check(job_live[s1] && job_queue[s1] == 1, "queue 1 holds the other slot");
+    cand_q_drain[1] = 1'b1;
+    wait_held(1, 400);
+    wait_cycles(2 * QN);
+    @(posedge clk);
+    #1;
+    expect_0 = $signed(deficit_of(0));
+    expect_1 = $signed(deficit_of(1));
+    slots = '{s0, s1, s0, s0, s1, s1, s0, s1};
+    amounts = '{101, 202, 303, 404, 505, 606, 707, 808};
+    gaps = '{0, 0, 0, 0, 0, 0, 0, 0};
+    for (int k = 0; k < slots.size(); k++) begin
+      if (slots[k] == s0) expect_0 = after_charge(expect_0, amounts[k]);
+      else expect_1 = after_charge(expect_1, amounts[k]);
+    end
+    charge_burst(slots, amounts, gaps);
+    wait_cycles(8 * QN);
+    check($signed(deficit_of(0)) == expect_0,
+          $sformatf("interleaved: queue 0 deficit %0d, expected %0d", $signed(deficit_of(0)), expect_0));
+    check($signed(deficit_of(1)) == expect_1,
+          $sformatf("interleaved: queue 1 deficit %0d, expected %0d", $signed(deficit_of(1)), expect_1));
+    // five full charges: the waiting sum passes the deficit's range and the floor is reached
+    @(posedge clk);
+    #1;
+    expect_0 = $signed(deficit_of(0));
+    slots.delete();
+    amounts.delete();
+    gaps.delete();
+    for (int k = 0; k < 5; k++) begin
+      slots.push_back(s0);
+      amounts.push_back(24'hffffff);
+      gaps.push_back(0);
+      expect_0 = after_charge(expect_0, 24'hffffff);
+    end
+    charge_burst(slots, amounts, gaps);
+    wait_cycles(8 * QN);
+    check($signed(deficit_of(0)) == expect_0 && expect_0 == -(longint'(1) << (RSY_DEFICIT_W - 1)),
+          $sformatf("full burst: queue 0 deficit %0d, expected the floor %0d", $signed(deficit_of(0)),
+                    expect_0));
+
+    hold_jobs = 1'b0;
+    cand_q_drain[0] = 1'b0;
+    cand_q_drain[1] = 1'b0;
+    wait_dispatches(1, 4000);
+  endtask
+
   task automatic test_abort_outstanding();
     int q;
     desc_t d;
@@ -1191,6 +1303,7 @@ module rsy_sched_tb;
     if (only == "all" || only == "saturation") begin reset_all(); test_saturation(); end
     if (only == "all" || only == "phase") begin reset_all(); test_charge_phase(); end
     if (only == "all" || only == "turnover") test_turnover();
+    if (only == "all" || only == "stacked") begin reset_all(); test_stacked(); end
     if (only == "all" || only == "abort") begin
       reset_all(); test_abort_outstanding();
       reset_all(); test_abort_held();
