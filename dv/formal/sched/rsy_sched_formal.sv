@@ -25,7 +25,10 @@ module rsy_sched_formal (
   lkp_charge_valid,
   lkp_charge_slot,
   lkp_charge_cycles,
-  charge_watch
+  charge_watch,
+  lemma_deficit,
+  lemma_first,
+  lemma_second
 );
   `include "rsy_params.vh"
 
@@ -66,6 +69,9 @@ module rsy_sched_formal (
   input wire lkp_charge_slot;
   input wire [RSY_CHARGE_W-1:0] lkp_charge_cycles;
   input wire charge_watch;
+  input wire [DW-1:0] lemma_deficit;
+  input wire [DW-1:0] lemma_first;
+  input wire [DW-1:0] lemma_second;
 
   wire [QN-1:0] sched_q_idle;
   wire [QN-1:0] sched_q_busy;
@@ -168,7 +174,6 @@ module rsy_sched_formal (
   reg [QN-1:0] read_open_q;
   reg [QN-1:0] read_beat_q;
   reg [JS-1:0] done_seen_q;
-  reg [JS-1:0] charged_q;
   reg turn_q;
   reg [JS-1:0] slot_valid_prev_q;
   reg ar_stall_q;
@@ -188,7 +193,6 @@ module rsy_sched_formal (
       read_open_q <= {QN{1'b0}};
       read_beat_q <= {QN{1'b0}};
       done_seen_q <= {JS{1'b0}};
-      charged_q <= {JS{1'b0}};
       turn_q <= 1'b0;
       slot_valid_prev_q <= {JS{1'b0}};
       ar_stall_q <= 1'b0;
@@ -209,15 +213,8 @@ module rsy_sched_formal (
       for (p = 0; p < JS; p = p + 1) begin
         if (sched_disp_valid && sched_disp_slot == p) begin
           done_seen_q[p] <= 1'b0;
-          // a charge in the dispatch cycle belongs to the job just dispatched
-          charged_q[p] <= lkp_charge_valid && lkp_charge_slot == p;
-        end else begin
-          if (cand_job_done[p]) begin
-            done_seen_q[p] <= 1'b1;
-          end
-          if (lkp_charge_valid && lkp_charge_slot == p) begin
-            charged_q[p] <= 1'b1;
-          end
+        end else if (cand_job_done[p]) begin
+          done_seen_q[p] <= 1'b1;
         end
       end
 
@@ -238,7 +235,6 @@ module rsy_sched_formal (
                                   (rtn_desc_last == (read_beat_q[rtn_desc_queue] == RSY_DESC_BEATS - 1))));
       assume ((cand_q_ring_reset & ~(~cand_q_enable & sched_q_idle)) == {QN{1'b0}});
       assume ((cand_job_done & ~(sched_slot_valid & ~done_seen_q)) == {JS{1'b0}});
-      assume (!lkp_charge_valid || (sched_slot_valid[lkp_charge_slot] && !charged_q[lkp_charge_slot]));
     end
   end
 
@@ -479,7 +475,7 @@ module rsy_sched_formal (
 `elsif RSY_FORMAL_CHARGE
   localparam CW = RSY_CHARGE_W;
   localparam LW = DW / 2;
-  localparam ENTRY_WAIT = 7;
+  localparam ENTRY_WAIT = 6 * QN - 1;
   localparam APPLY_WAIT = 4;
   localparam [DW-1:0] DEFICIT_MIN = {1'b1, {(DW - 1) {1'b0}}};
   localparam WATCH_IDLE = 3'd0;
@@ -488,61 +484,102 @@ module rsy_sched_formal (
   localparam WATCH_WRITE = 3'd3;
   localparam WATCH_STORED = 3'd4;
 
+  // saturated sum of waiting charges
+  function automatic [DW-1:0] sum_of;
+    input [DW-1:0] waiting;
+    input [DW-1:0] amount;
+    reg [DW:0] total;
+    begin
+      total = {1'b0, waiting} + {1'b0, amount};
+      sum_of = total[DW] ? {DW{1'b1}} : total[DW-1:0];
+    end
+  endfunction
+
+  // deficit less a charge, with the floor at -2^25
+  function automatic [DW-1:0] less;
+    input [DW-1:0] deficit;
+    input [DW-1:0] amount;
+    reg [DW+1:0] diff;
+    begin
+      diff = {{2{deficit[DW-1]}}, deficit} - {2'b00, amount};
+      less = (diff[DW+1:DW-1] == 3'b000 || diff[DW+1:DW-1] == 3'b111) ? diff[DW-1:0] : DEFICIT_MIN;
+    end
+  endfunction
+
   // The charge issued in a cycle with charge_watch high, while no other is followed, is
-  // followed through the slot entry, the apply stage and the write stage into its queue's
-  // deficit. charge_watch is free, so the properties hold for every charge.
+  // followed through its queue's entry, the apply stage and the write stage into the
+  // deficit, together with the charges that join it in the entry. charge_watch is free,
+  // so the properties hold for every charge.
   reg [2:0] watch_state_q;
-  reg watch_slot_q;
   reg [QW-1:0] watch_queue_q;
   reg [QN-1:0] watch_select_q;
-  reg [CW-1:0] watch_cycles_q;
+  reg [DW-1:0] watch_sum_q;
+  reg after_valid_q;
+  reg [DW-1:0] after_sum_q;
   reg [DW-1:0] watch_before_q;
   reg [LW:0] watch_low_q;
   reg [DW-1:0] watch_result_q;
-  reg [2:0] owed_q;
-  reg [7:0] entry_wait_q[0:JS-1];
+  reg [7:0] entry_wait_q[0:QN-1];
   reg [7:0] apply_wait_q;
 
   wire [QW-1:0] charge_owner;
+  wire [DW-1:0] charge_amount;
+  wire charge_here;
+  wire take_here;
+  wire owner_taken;
   wire [DW-1:0] watch_deficit;
-  wire [DW+1:0] watch_diff;
-  wire [DW-1:0] watch_result;
+  wire [DW-1:0] watch_pend;
+  wire [DW-1:0] owner_pend;
   wire [QN-1:0] visit_write;
-  wire [2:0] held;
+  reg waits_ok;
+  reg empty_ok;
 
   assign charge_owner = sched_slot_queue[lkp_charge_slot*QW+:QW];
+  assign charge_amount = {{(DW - CW) {1'b0}}, lkp_charge_cycles};
+  assign charge_here = lkp_charge_valid && charge_owner == watch_queue_q;
+  assign take_here = dut.u_drr.pick_load && dut.u_drr.pick_queue == watch_queue_q;
+  assign owner_taken = dut.u_drr.pick_load && dut.u_drr.pick_queue == charge_owner;
   assign watch_deficit = dut.q_deficit[watch_queue_q*DW+:DW];
-  assign watch_diff = {{2{watch_deficit[DW-1]}}, watch_deficit} - {{(DW + 2 - CW) {1'b0}}, watch_cycles_q};
-  assign watch_result = (watch_diff[DW+1:DW-1] == 3'b000 || watch_diff[DW+1:DW-1] == 3'b111)
-                      ? watch_diff[DW-1:0] : DEFICIT_MIN;
+  assign watch_pend = dut.u_drr.pend_amount[watch_queue_q*DW+:DW];
+  assign owner_pend = dut.u_drr.pend_amount[charge_owner*DW+:DW];
   assign visit_write = ((dut.u_drr.v2_valid_q && !dut.u_drr.v2_take) ? dut.u_drr.v2_select_q : {QN{1'b0}}) |
                        (dut.u_drr.disp_commit ? dut.u_drr.d_select_q : {QN{1'b0}});
-  assign held = {2'd0, dut.u_drr.pend_valid_q[0]} + {2'd0, dut.u_drr.pend_valid_q[1]} +
-                {2'd0, dut.u_drr.apply_valid_q} + {2'd0, dut.u_drr.write_valid_q};
+
+  always @(*) begin
+    waits_ok = apply_wait_q <= APPLY_WAIT;
+    empty_ok = 1'b1;
+    for (q = 0; q < QN; q = q + 1) begin
+      if (entry_wait_q[q] > ENTRY_WAIT) begin
+        waits_ok = 1'b0;
+      end
+      if (!dut.u_drr.pend_valid_q[q] && dut.u_drr.pend_amount[q*DW+:DW] != {DW{1'b0}}) begin
+        empty_ok = 1'b0;
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       watch_state_q <= WATCH_IDLE;
-      watch_slot_q <= 1'b0;
       watch_queue_q <= {QW{1'b0}};
       watch_select_q <= {QN{1'b0}};
-      watch_cycles_q <= {CW{1'b0}};
+      watch_sum_q <= {DW{1'b0}};
+      after_valid_q <= 1'b0;
+      after_sum_q <= {DW{1'b0}};
       watch_before_q <= {DW{1'b0}};
       watch_low_q <= {(LW + 1) {1'b0}};
       watch_result_q <= {DW{1'b0}};
-      owed_q <= 3'd0;
-      entry_wait_q[0] <= 8'd0;
-      entry_wait_q[1] <= 8'd0;
+      for (q = 0; q < QN; q = q + 1) begin
+        entry_wait_q[q] <= 8'd0;
+      end
       apply_wait_q <= 8'd0;
     end else begin
-      owed_q <= owed_q + {2'd0, lkp_charge_valid} - {2'd0, dut.u_drr.write_valid_q};
-
-      // cycles a slot's charge has waited for the apply stage, and the apply stage for its queue
-      for (p = 0; p < JS; p = p + 1) begin
-        if (!dut.u_drr.pend_valid_q[p] || (dut.u_drr.pick_load && dut.u_drr.pick_slot == p)) begin
-          entry_wait_q[p] <= 8'd0;
-        end else if (entry_wait_q[p] != 8'hff) begin
-          entry_wait_q[p] <= entry_wait_q[p] + 8'd1;
+      // cycles a queue's charge has waited for the apply stage, and the apply stage for its queue
+      for (q = 0; q < QN; q = q + 1) begin
+        if (!dut.u_drr.pend_valid_q[q] || (dut.u_drr.pick_load && dut.u_drr.pick_queue == q)) begin
+          entry_wait_q[q] <= 8'd0;
+        end else if (entry_wait_q[q] != 8'hff) begin
+          entry_wait_q[q] <= entry_wait_q[q] + 8'd1;
         end
       end
       if (!dut.u_drr.apply_valid_q || dut.u_drr.apply_valid) begin
@@ -551,27 +588,38 @@ module rsy_sched_formal (
         apply_wait_q <= apply_wait_q + 8'd1;
       end
 
+      // charges of the followed queue that arrive after its entry was taken
+      if (watch_state_q == WATCH_ENTRY) begin
+        after_valid_q <= charge_here && take_here;
+        after_sum_q <= (charge_here && take_here) ? charge_amount : {DW{1'b0}};
+      end else if (charge_here) begin
+        after_valid_q <= 1'b1;
+        after_sum_q <= after_valid_q ? sum_of(after_sum_q, charge_amount) : charge_amount;
+      end
+
       case (watch_state_q)
         WATCH_IDLE: begin
           if (lkp_charge_valid && charge_watch) begin
             watch_state_q <= WATCH_ENTRY;
-            watch_slot_q <= lkp_charge_slot;
             watch_queue_q <= charge_owner;
             watch_select_q <= {{(QN - 1) {1'b0}}, 1'b1} << charge_owner;
-            watch_cycles_q <= lkp_charge_cycles;
+            watch_sum_q <= (dut.u_drr.pend_valid_q[charge_owner] && !owner_taken)
+                         ? sum_of(owner_pend, charge_amount) : charge_amount;
           end
         end
         WATCH_ENTRY: begin
-          if (dut.u_drr.pick_load && dut.u_drr.pick_slot == watch_slot_q) begin
+          if (take_here) begin
             watch_state_q <= WATCH_APPLY;
+          end else if (charge_here) begin
+            watch_sum_q <= sum_of(watch_sum_q, charge_amount);
           end
         end
         WATCH_APPLY: begin
           if (dut.u_drr.apply_valid) begin
             watch_state_q <= WATCH_WRITE;
             watch_before_q <= watch_deficit;
-            watch_low_q <= {1'b0, watch_deficit[LW-1:0]} - {1'b0, watch_cycles_q[LW-1:0]};
-            watch_result_q <= watch_result;
+            watch_low_q <= {1'b0, watch_deficit[LW-1:0]} - {1'b0, watch_sum_q[LW-1:0]};
+            watch_result_q <= less(watch_deficit, watch_sum_q);
           end
         end
         WATCH_WRITE: begin
@@ -597,41 +645,63 @@ module rsy_sched_formal (
       assert (watch_state_q == WATCH_IDLE ||
               watch_select_q == ({{(QN - 1) {1'b0}}, 1'b1} << watch_queue_q));
 
-      // no charge replaced, none lost or written twice, each on its own queue
-      `RSY_CHARGE_PATH (!(lkp_charge_valid && dut.u_drr.pend_valid_q[lkp_charge_slot] &&
-                          !(dut.u_drr.pick_load && dut.u_drr.pick_slot == lkp_charge_slot)));
-      `RSY_CHARGE_PATH (owed_q == held);
+      // the apply stage takes a waiting entry and holds exactly one queue
+      `RSY_CHARGE_PATH (!dut.u_drr.pick_load || dut.u_drr.pend_valid_q[dut.u_drr.pick_queue]);
+      `RSY_CHARGE_PATH (!dut.u_drr.apply_valid_q ||
+                        (dut.u_drr.apply_select_q != {QN{1'b0}} &&
+                         (dut.u_drr.apply_select_q & (dut.u_drr.apply_select_q - 1'b1)) == {QN{1'b0}}));
+
+      // the followed charge waits in its queue's entry, then in the apply stage, and is
+      // written once, with no visit writing the deficit in the apply or the write cycle
       if (watch_state_q == WATCH_ENTRY) begin
-        `RSY_CHARGE_PATH (dut.u_drr.pend_valid_q[watch_slot_q] &&
-                          dut.u_drr.pend_queue_q[watch_slot_q*QW+:QW] == watch_queue_q &&
-                          dut.u_drr.pend_cycles_q[watch_slot_q*CW+:CW] == watch_cycles_q);
+        `RSY_CHARGE_PATH (dut.u_drr.pend_valid_q[watch_queue_q]);
       end
       if (watch_state_q == WATCH_APPLY) begin
-        `RSY_CHARGE_PATH (dut.u_drr.apply_valid_q && dut.u_drr.apply_select_q == watch_select_q &&
-                          dut.u_drr.apply_cycles_q == watch_cycles_q);
+        `RSY_CHARGE_PATH (dut.u_drr.apply_valid_q && dut.u_drr.apply_select_q == watch_select_q);
         `RSY_CHARGE_PATH (!dut.u_drr.apply_valid || (visit_write & watch_select_q) == {QN{1'b0}});
       end
       if (watch_state_q == WATCH_WRITE) begin
-        `RSY_CHARGE_PATH (dut.u_drr.write_valid_q && dut.u_drr.write_select_q == watch_select_q);
+        `RSY_CHARGE_PATH (dut.u_drr.write_valid_q && dut.u_drr.write_select_q == watch_select_q &&
+                          !dut.u_drr.apply_valid_q);
         `RSY_CHARGE_PATH ((visit_write & watch_select_q) == {QN{1'b0}});
       end
 
+      // once the entry is taken it holds only charges that came later
+      if (watch_state_q == WATCH_APPLY || watch_state_q == WATCH_WRITE) begin
+        `RSY_CHARGE_PATH (dut.u_drr.pend_valid_q[watch_queue_q] == after_valid_q);
+      end
+
       // bounded waits
-      `RSY_CHARGE_PATH (entry_wait_q[0] <= ENTRY_WAIT && entry_wait_q[1] <= ENTRY_WAIT);
-      `RSY_CHARGE_PATH (apply_wait_q <= APPLY_WAIT);
+      `RSY_CHARGE_PATH (waits_ok);
 
 `ifdef RSY_FORMAL_CHARGE_VALUE
-      // the write stage holds the deficit read at the apply and the charge, split after bit
-      // LW, and the deficit then holds their saturated difference
+      // amounts: the entry and the apply stage hold the saturated sum of their charges
+      assert (empty_ok);
+      if (watch_state_q == WATCH_ENTRY) begin
+        assert (watch_pend == watch_sum_q);
+      end
+      if (watch_state_q == WATCH_APPLY) begin
+        assert (dut.u_drr.apply_amount_q == watch_sum_q);
+      end
+      if ((watch_state_q == WATCH_APPLY || watch_state_q == WATCH_WRITE) && after_valid_q) begin
+        assert (watch_pend == after_sum_q);
+      end
+
+      // the write stage holds the deficit read at the apply and the sum, split after bit
+      // LW, and the deficit then holds their difference with the floor
       if (watch_state_q == WATCH_WRITE) begin
         assert (dut.u_drr.write_high_q == watch_before_q[DW-1:LW] &&
-                dut.u_drr.write_cycles_q == watch_cycles_q[CW-1:LW] &&
+                dut.u_drr.write_amount_q == watch_sum_q[DW-1:LW] &&
                 {dut.u_drr.write_borrow_q, dut.u_drr.write_low_q} == watch_low_q);
         assert (dut.u_drr.write_value == watch_result_q);
       end
       if (watch_state_q == WATCH_STORED) begin
         assert (watch_deficit == watch_result_q);
       end
+
+      // subtracting a saturated sum once equals subtracting its parts in turn
+      assert (less(less(lemma_deficit, lemma_first), lemma_second) ==
+              less(lemma_deficit, sum_of(lemma_first, lemma_second)));
 `endif
     end
   end
