@@ -545,11 +545,19 @@ module rsy_sched_formal (
   assign visit_write = ((dut.u_drr.v2_valid_q && !dut.u_drr.v2_take) ? dut.u_drr.v2_select_q : {QN{1'b0}}) |
                        (dut.u_drr.disp_commit ? dut.u_drr.d_select_q : {QN{1'b0}});
 
+  // An occupied entry is taken after the entries between the last one taken and
+  // itself, each of which holds the apply stage at most APPLY_WAIT + 2 cycles.
+  reg [QW-1:0] ahead;
+  reg [9:0] wait_left;
+
   always @(*) begin
     waits_ok = apply_wait_q <= APPLY_WAIT;
     empty_ok = 1'b1;
     for (q = 0; q < QN; q = q + 1) begin
-      if (entry_wait_q[q] > ENTRY_WAIT) begin
+      ahead = q[QW-1:0] - dut.u_drr.pick_last_q - 1'b1;
+      wait_left = {2'd0, entry_wait_q[q]} + (APPLY_WAIT + 2) * {7'd0, ahead} +
+                  (dut.u_drr.apply_valid_q ? APPLY_WAIT + 1 - {2'd0, apply_wait_q} : 10'd0);
+      if (dut.u_drr.pend_valid_q[q] && (entry_wait_q[q] > ENTRY_WAIT || wait_left > ENTRY_WAIT)) begin
         waits_ok = 1'b0;
       end
       if (!dut.u_drr.pend_valid_q[q] && dut.u_drr.pend_amount[q*DW+:DW] != {DW{1'b0}}) begin
