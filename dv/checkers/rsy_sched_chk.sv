@@ -431,6 +431,7 @@ module rsy_sched_drr_chk #(
   input logic [QN*DW-1:0] pend_amount,
   input logic pick_load,
   input logic [QW-1:0] pick_queue,
+  input logic [QW-1:0] pick_last_q,
   input logic apply_valid_q,
   input logic apply_valid,
   input logic [QN-1:0] apply_select_q,
@@ -496,12 +497,19 @@ module rsy_sched_drr_chk #(
   assign held_result = after_charges(held_deficit, held_sum_q);
   assign pick_error = pick_load && !entry_valid_q[pick_queue];
 
+  // an occupied entry is taken after those between the last one taken and itself,
+  // each holding the apply stage at most APPLY_WAIT + 2 cycles
   always_comb begin
     wait_over = apply_wait_q > 8'(APPLY_WAIT);
     for (int q = 0; q < QN; q++) begin
+      logic [QW-1:0] ahead;
+      int wait_left;
       entry_error[q] = pend_valid_q[q] != entry_valid_q[q] ||
                        pend_amount[q*DW+:DW] != (entry_valid_q[q] ? saturated(entry_sum_q[q]) : '0);
-      if (entry_valid_q[q] && entry_age_q[q] > 8'(ENTRY_WAIT)) wait_over = 1'b1;
+      ahead = q[QW-1:0] - pick_last_q - 1'b1;
+      wait_left = int'(entry_age_q[q]) + (APPLY_WAIT + 2) * int'(ahead) +
+                  (apply_valid_q ? APPLY_WAIT + 1 - int'(apply_wait_q) : 0);
+      if (entry_valid_q[q] && (entry_age_q[q] > 8'(ENTRY_WAIT) || wait_left > ENTRY_WAIT)) wait_over = 1'b1;
     end
   end
 
