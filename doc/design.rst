@@ -34,12 +34,18 @@ decide, dispatch), so dispatches are at least four cycles apart. An abort in
 the decide or dispatch cycle cancels the dispatch. The quantum and bins of the
 next queue are registered a cycle before its visit, the bins from the
 descriptor beat when it lands in that cycle. Charges reported by the
-lookup wait in one entry per slot and are applied over two cycles (read and
-subtract the low half, then subtract the high half and saturate), only while
-the queue is outside the visit pipeline. A visit that reads the deficit in the
-second cycle takes the new value. The charge proofs in ``dv/formal/sched/``
-show for both builds that a slot's entry is always taken into the apply stage
-before the slot's next job can be charged, so no charge is replaced.
+lookup wait in one entry per queue. A charge that finds its queue's entry
+occupied is added to it, and the sum saturates at 2^26 - 1. Subtracting that
+sum once gives the deficit that subtracting each charge in turn would give,
+because a saturated sum takes any deficit to the floor. The entry keeps its
+sum in two 13-bit halves, and the carry out of the low half is added to the
+high half at the next charge or when the entry is taken, so no add spans the
+whole width. The apply stage takes the entries round-robin and applies a sum
+over two cycles (read and subtract the low half, then subtract the high half
+and saturate), only while the queue is outside the visit pipeline. A visit
+that reads the deficit in the second cycle takes the new value. The charge
+proofs in ``dv/formal/sched/`` show for both builds, with charges free in
+every cycle, that every charge is applied exactly once to its own queue.
 A pending abort stops fetch and dispatch of the queue until abort done.
 
 Stream prefetcher and return router

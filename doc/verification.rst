@@ -90,11 +90,13 @@ Features and tests
      - ``fairness_weights``, ``fairness_mixed``
      - Shares over 64 dispatched spectra
    * - Every charge subtracted once from its own queue's deficit, also when
-       two jobs of one slot end close together (Queues and scheduling)
+       charges of one queue come close together (Queues and scheduling)
      - Every test, ``random_queues``
-     - Scheduler checker (``a_charge_*``). The unit bench's ``turnover``
-       test and the charge proofs of ``dv/formal/sched/`` check the same
-       rule, and only they bring two charges of one slot within 39 cycles
+     - Scheduler checker (``a_charge_*``), which keeps the exact sum of the
+       charges waiting for each queue. The unit bench's ``turnover`` and
+       ``stacked`` tests and the charge proofs of ``dv/formal/sched/`` check
+       the same rule, and only they bring two charges of one slot within 39
+       cycles
    * - Blocked queues keep their deficit, empty queues keep a negative
        deficit, the deficit saturates, credit stalls are charged to the queue
      - ``ring_blocked_release``, ``isolation``, ``isolation_sparse``,
@@ -321,7 +323,9 @@ Each run prints the shortest time between the charges of two jobs of one job
 slot, and counts the pairs that came within 64 cycles with visits between
 them. Every charge is followed into its queue's deficit by the scheduler
 checker (``a_charge_*`` in ``dv/checkers/rsy_sched_chk.sv``), and the
-testbench fails a charge for an empty slot or a second charge of one job.
+testbench fails a charge for an empty slot or a second charge of one job. The
+scheduler keeps every charge without that rule, which is a check of the
+lookup unit only.
 
 ``make regress SEEDS=N JOBS=J`` runs N seeds per build, starting at seed 1000
 (``SEED_BASE``), J at a time. It prints a line per run and ends with one
