@@ -334,7 +334,9 @@ that is not listed in ``dv/tests/known_failures.list``, which can name one seed
 with ``seed=N``.
 
 ``make regress SEEDS=200 JOBS=2`` ran seeds 1000 to 1199 of each build with
-this result:
+the result below. It was run again after the scheduler kept its waiting
+charges per queue and gave the same runs and every total in the second table
+again.
 
 .. list-table::
    :header-rows: 1
