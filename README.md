@@ -9,10 +9,11 @@ spectrum back over the same port. Eight job queues (four in the small build)
 share the engine under deficit round-robin with per-queue candidate quotas.
 
 This is release 1.0.1. Both builds have every feature of the requirements,
-pass the top-level suite, the random regression, the proofs and the mutant
-table, and are laid out whole at 2222 ps (450 MHz) with no negative slack at
-either corner. No data corruption or hang is known. The known issues below are
-missed targets and limits of the checks.
+pass the top-level suite, the random regression and the proofs, and are laid
+out whole at 2222 ps (450 MHz) with no negative slack at either corner. The
+whole mutant table and coverage were last run on release 1.0. No data
+corruption or hang is known. The known issues below are missed targets and
+limits of the checks.
 
 The RTL is Verilog-2005 and the testbench SystemVerilog. The specification is
 `doc/interface.rst`. The tool flow, and which tool runs each step, is described
@@ -102,63 +103,70 @@ Slack is in ps at 2222 ps. WC is the slow corner and BC the fast one.
 
 | Figure | Target | Large | Small | Measured by |
 | --- | --- | --- | --- | --- |
-| Test runs (unit benches and top level), release 1.0 | all pass | 186 passed, 0 failed, 3 known failures | | `make test` |
+| Test runs (unit benches and top level), release 1.0, not run again | all pass | 186 passed, 0 failed, 3 known failures | | `make test` |
 | Top-level suite, release 1.0.1 | all pass | 102 passed, 0 failed, 3 known failures (both builds) | | `make test-top` |
-| Scheduler unit bench, release 1.0.1 | all pass | 24 passed, 0 failed (both builds) | | `make test-sched` |
+| Scheduler unit bench, release 1.0.1 | all pass | 26 passed, 0 failed (both builds) | | `make test-sched` |
 | Random multi-queue regression, seeds 1000 to 1199 | all pass | 200 of 200 passed | 200 of 200 passed | `make regress SEEDS=200 JOBS=2` |
-| Throughput, one 2^20-bin job (bins per cycle) | at least 0.95 | 0.9993 | 0.9990 | `make test` (`throughput`) |
-| Throughput, back-to-back 2^20-bin jobs | at least 0.95 | 0.9997 | 0.9994 | `make test` (`throughput_b2b`) |
-| Fairness, worst share deviation, unequal weights | within 0.02 | 0.0000 | 0.0000 | `make test` (`fairness_weights`) |
-| Fairness, worst share deviation, mixed sizes | within 0.02 | 0.0174 | 0.0130 | `make test` (`fairness_mixed`) |
-| Isolation, backlogged queues, worst cut | below 5% | 1.59% | 3.17% | `make test` (`isolation`) |
-| Isolation, the review's sparse flooding case | below 5% | 0.96% | 2.72% | `make test` (`isolation_review`) |
-| Isolation, sparse flooding queue with its interval quota at its share of the drain rate | below 5% | 0.13% | -3.00% | `make test` (`isolation_interval`) |
-| The same over 1,024-cycle intervals | below 5% | -1.36% | 6.46%, missed | `make test` (`isolation_interval`, seed 2) |
-| Isolation, sparse flooding queue at equal quanta, no interval quota | below 5% | 7.61%, missed | 13.52%, missed | `make test` (`isolation_sparse`) |
-| Sums against the bit-exact model | exact | exact | exact | `make test` (every test) |
-| Sums against the float64 model | within N/2 LSB | met | met | `make test` (`all_sums`) |
-| Synthesis, worst setup slack at WC | 0 or more | +258.4 | +141.3 | `make synth`, `make synth-small` |
-| Synthesis, area and cells (registers) | | 87,618 um2, 233,512 (58,583) | 45,294 um2, 123,627 (31,651) | `make synth`, `make synth-small` |
-| Layout, setup WNS and TNS at WC | 0 or more | +435.1, 0.0 | +358.3, 0.0 | `make pnr BUILD=large`, `make pnr BUILD=small` |
-| Layout, hold WNS and TNS at WC | 0 or more | +46.2, 0.0 | +46.8, 0.0 | the same |
-| Layout, setup WNS and TNS at BC | 0 or more | +1072.7, 0.0 | +1024.2, 0.0 | the same |
-| Layout, hold WNS and TNS at BC | 0 or more | +14.3, 0.0 | +15.3, 0.0 | the same |
-| Layout, area, utilization and cells (macros) | | 93,235 um2, 47%, 275,277 (44) | 48,005 um2, 47%, 143,257 (23) | the same |
-| Layout, routed nets, router DRC violations, wiring faults | every net, 0, 0 | 290,015 of 290,015, 0, 0 | 150,626 of 150,626, 0, 0 | the same |
+| Throughput, one 2^20-bin job (bins per cycle) | at least 0.95 | 0.9993 | 0.9990 | `make test-top` (`throughput`) |
+| Throughput, back-to-back 2^20-bin jobs | at least 0.95 | 0.9997 | 0.9994 | `make test-top` (`throughput_b2b`) |
+| Fairness, worst share deviation, unequal weights | within 0.02 | 0.0000 | 0.0000 | `make test-top` (`fairness_weights`) |
+| Fairness, worst share deviation, mixed sizes | within 0.02 | 0.0174 | 0.0130 | `make test-top` (`fairness_mixed`) |
+| Isolation, backlogged queues, worst cut | below 5% | 1.59% | 3.17% | `make test-top` (`isolation`) |
+| Isolation, the review's sparse flooding case | below 5% | 0.96% | 2.72% | `make test-top` (`isolation_review`) |
+| Isolation, sparse flooding queue with its interval quota at its share of the drain rate | below 5% | 0.13% | -3.00% | `make test-top` (`isolation_interval`) |
+| The same over 1,024-cycle intervals | below 5% | -1.36% | 6.46%, missed | `make test-top` (`isolation_interval`, seed 2) |
+| Isolation, sparse flooding queue at equal quanta, no interval quota | below 5% | 7.61%, missed | 13.52%, missed | `make test-top` (`isolation_sparse`) |
+| Sums against the bit-exact model | exact | exact | exact | `make test-top` (every test) |
+| Sums against the float64 model | within N/2 LSB | met | met | `make test-top` (`all_sums`) |
+| Synthesis, worst setup slack at WC | 0 or more | +236.3 | +109.1 | `make synth`, `make synth-small` |
+| Synthesis, area and cells (registers) | | 87,819 um2, 234,084 (58,757) | 45,380 um2, 124,260 (31,714) | `make synth`, `make synth-small` |
+| Layout, setup WNS and TNS at WC | 0 or more | +465.8, 0.0 | +437.0, 0.0 | `make pnr BUILD=large`, `make pnr BUILD=small` |
+| Layout, hold WNS and TNS at WC | 0 or more | +41.4, 0.0 | +44.7, 0.0 | the same |
+| Layout, setup WNS and TNS at BC | 0 or more | +1081.2, 0.0 | +1059.0, 0.0 | the same |
+| Layout, hold WNS and TNS at BC | 0 or more | +14.1, 0.0 | +12.1, 0.0 | the same |
+| Layout, area, utilization and cells (macros) | | 93,413 um2, 47%, 275,096 (44) | 48,135 um2, 47%, 144,528 (23) | the same |
+| Layout, routed nets, router DRC violations, wiring faults | every net, 0, 0 | 290,019 of 290,019, 0, 0 | 151,992 of 151,992, 0, 0 | the same |
 | Routed netlist equal to the RTL | proved | equivalent | equivalent | `make equiv BUILD=... NETLIST=build/pnr/BUILD/rsy_top.v` |
-| Synthesized netlist runs a top-level test | pass | `all_sums`, `random_spectra` pass | pass | `make gate-test BUILD=...` |
-| Netlist from X leaves reset with every control output known | pass | pass, synthesized and routed | pass, synthesized and routed | `make gate-reset BUILD=...` |
-| Line, branch and cover-point coverage, both builds together | 90%, every cover point | lines 99.9%, branches 99.4%, 63 of 63 cover points | | `make coverage` |
-| Mutants | all killed, at most two waived | 26 killed, 2 proved equivalent, 2 waived | | `make mutants` |
+| Netlist runs a top-level test | pass | `all_sums`, `random_spectra` pass, synthesized and routed | pass, synthesized and routed | `make gate-test BUILD=... [NETLIST=...]` |
+| Netlist from X leaves reset with every control output known | pass | pass, synthesized and routed | pass, synthesized and routed | `make gate-reset BUILD=... [NETLIST=...]` |
+| Line, branch and cover-point coverage, both builds together, release 1.0, not run again | 90%, every cover point | lines 99.9%, branches 99.4%, 63 of 63 cover points | | `make coverage` |
+| Mutants, release 1.0 | all killed, at most two waived | 26 killed, 2 proved equivalent, 2 waived | | `make mutants` |
+| The seven mutants in `rtl/sched/`, release 1.0.1 | all killed | 7 killed | | `make mutants MUTANT_IDS="m08 m13 m18 m23 m27 m28 m31"` |
 
 Both builds are laid out whole, not at reduced sizes, from one configuration
-and one constraints file (`doc/layout.rst`). The routed netlists also pass
-`make gate-test`. The scheduler's wait bound, progress and safety properties
-are proved unbounded in both builds, with aborts, halts, read errors, ring
-changes and charges left free, and the ring and arbiter proofs are unbounded
-too (`make formal`, `dv/formal/*/README.rst`). An eligible queue waits at most
-4Q - 1 free-slot cycles, within the 4Q + 4 bound. Every deficit charge is
-proved to be subtracted exactly once from its own queue's deficit, saturated
-at -2^25, within 15 cycles of the charge, in both builds
-(`dv/formal/sched/README.rst`, Charges). The random regression and the
-netlist checks are described in `doc/verification.rst`.
+and one constraints file (`doc/layout.rst`). The scheduler's wait bound,
+progress and safety properties are proved unbounded in both builds, with
+aborts, halts, read errors, ring changes and charges left free, and the ring
+and arbiter proofs are unbounded too (`make formal`, `dv/formal/*/README.rst`).
+An eligible queue waits at most 4Q - 1 free-slot cycles, within the 4Q + 4
+bound. Every deficit charge is proved to be subtracted exactly once from its
+own queue's deficit, saturated at -2^25, within 6Q + 7 cycles of the charge (55
+in the large build, 31 in the small), in both builds and with charges free in
+every cycle for either slot (`dv/formal/sched/README.rst`, Charges). The random
+regression and the netlist checks are described in `doc/verification.rst`.
 
 ## Release notes
 
 Release 1.0.1 closes the 1.0 known issue that a deficit charge could replace
-one still waiting for its job slot. Proofs of both builds now show that this
-cannot happen: a slot's waiting charge always reaches the apply stage before
-the slot's next job can be charged, and every charge is subtracted exactly once
-from its own queue's deficit. It could only happen if a job were charged twice
-or a charge named an empty slot. The 1.0 proof environment allowed the first
-for a job charged in its dispatch cycle, and the lookup unit does neither.
-The RTL is unchanged from 1.0, so the synthesis, layout, equivalence and
-netlist figures of 1.0 stand and were not measured again. Added in 1.0.1:
+one still waiting for its job slot. In 1.0 the scheduler kept one waiting
+charge per job slot, and a second charge of the slot before the first was
+applied overwrote it. The lookup unit never sends such a charge, but nothing
+in the scheduler prevented it. The scheduler now keeps one entry per queue,
+and a charge that finds its queue's entry occupied is added to it, saturating
+at 2^26 - 1. Subtracting the sum gives the same deficit as subtracting each
+charge in turn, so the specification's arithmetic is unchanged. The sum is
+kept in two halves with a deferred carry so that the add stays short, and the
+apply stage and its two-cycle subtract are those of 1.0. Synthesis, layout,
+equivalence and the netlist runs were measured again for this release. Added
+in 1.0.1:
 
 - the charge proofs of both builds (`dv/formal/sched/sched_charge*.sby`) and
-  their checker assertions (`a_charge_*`),
-- the scheduler unit test `turnover`, which sweeps two jobs of one slot ending
-  close together while the visits run and checks every deficit exactly,
+  their checker assertions (`a_charge_*`), which take no rule from the lookup
+  unit: a charge can come in any cycle for either slot,
+- the scheduler unit tests `turnover`, which sweeps two jobs of one slot
+  ending close together while the visits run, and `stacked`, which drives
+  charges of one queue back to back while an earlier one waits, both checking
+  every deficit exactly,
 - a quick slot turnover in `random_queues`, and a testbench check that a job
   is charged at most once and only while it holds its slot.
 
@@ -188,7 +196,7 @@ netlist figures of 1.0 stand and were not measured again. Added in 1.0.1:
 - The gate-level runs use no cell timing, and the netlist build of the
   testbench leaves out the bound checkers, the cover module and every test
   that reads nets inside the block.
-- The fast corner's hold margin is 14.3 ps (large) and 15.3 ps (small). The
+- The fast corner's hold margin is 14.1 ps (large) and 12.1 ps (small). The
   RAM macros have one Liberty view, which is timed at both corners.
 - The completion record's charge field is checked for every job against the
   credit stalls that the testbench counts on the issue stage's internal
@@ -197,15 +205,11 @@ netlist figures of 1.0 stand and were not measured again. Added in 1.0.1:
 - A write to a queue's QUANTUM restarts that queue's wait in the proved wait
   bound and progress properties, because a visit already in flight still
   carries the old quantum.
-- The charge proofs take as given that the lookup unit charges a job at most
-  once, while the job holds its slot and not before its dispatch. The
-  testbench checks this rule in every top-level run, and it is not proved for
-  `rsy_lookup`.
 - In the top-level runs the charges of two jobs of one slot were never closer
   than 39 cycles (`random_queues`, 200 seeds per build), because the second
   job needs the first one's completion response. No top-level run therefore
   brings a charge close to a waiting one of its slot, and that case is reached
-  only by the scheduler unit bench (`turnover`) and the proofs.
+  only by the scheduler unit bench (`turnover`, `stacked`) and the proofs.
 - `random_queues` does not rewrite `INTERVAL` during a run and does not
   measure DRR shares. Its abort timing tolerances (three and four cycles) are
   testbench allowances, and its per-interval check is left out for a queue
