@@ -122,23 +122,23 @@ slack.
      - large
      - small
    * - Setup WNS, TNS at WC
-     - 435.1, 0.0
-     - 358.3, 0.0
+     - 465.8, 0.0
+     - 437.0, 0.0
    * - Hold WNS, TNS at WC
-     - 46.2, 0.0
-     - 46.8, 0.0
+     - 41.4, 0.0
+     - 44.7, 0.0
    * - Setup WNS, TNS at BC
-     - 1072.7, 0.0
-     - 1024.2, 0.0
+     - 1081.2, 0.0
+     - 1059.0, 0.0
    * - Hold WNS, TNS at BC
-     - 14.3, 0.0
-     - 15.3, 0.0
+     - 14.1, 0.0
+     - 12.1, 0.0
    * - Area, utilization
-     - 93,235 um2, 47%
-     - 48,005 um2, 47%
+     - 93,413 um2, 47%
+     - 48,135 um2, 47%
    * - Cells (macros)
-     - 275,277 (44)
-     - 143,257 (23)
+     - 275,096 (44)
+     - 144,528 (23)
    * - Router DRC violations
      - 0
      - 0
@@ -146,8 +146,8 @@ slack.
      - 0
      - 0
    * - Routed nets
-     - 290,015 of 290,015
-     - 150,626 of 150,626
+     - 290,019 of 290,019
+     - 151,992 of 151,992
 
 Outputs
 =======
