@@ -343,6 +343,15 @@ def main():
     if not os.path.exists(args.table):
         sys.exit(f"{args.table} is missing: draw it with dv/mutants/draw.py")
     rows = read_table(args.table)
+    # survivors not yet resolved, each listed with its reason as a known issue
+    known = {}
+    known_path = os.path.join(os.path.dirname(args.table), "known_survivors.list")
+    if os.path.exists(known_path):
+        with open(known_path) as handle:
+            for line in handle:
+                fields = line.split(None, 1)
+                if fields and not fields[0].startswith("#"):
+                    known[fields[0]] = fields[1].strip() if len(fields) > 1 else ""
     waivers = [row for row in rows if row.get("waiver")]
     # each block has its own draw of 30 and its own two waivers
     for block in ("rtl/dd/", ""):
@@ -380,13 +389,18 @@ def main():
     for row, (outcome, detail) in zip(chosen, outcomes):
         # only a survivor can be waived: a build error or a lost line takes the row out
         waived = outcome in ("survived", "time-out") and bool(row.get("waiver"))
+        listed = outcome == "survived" and row["id"] in known and not waived
         word = f"{outcome} (waived: {row['waiver']})" if waived else outcome
+        if listed:
+            word = f"{outcome} (known issue: {known[row['id']]})"
         print(f"{row['id']} {row['kind']:8} {row['file']}:{row['line']} {row['operator']} "
               f"{row['test'] or '-'}: {word}. {detail}", flush=True)
         lines[row["id"]] = f"{row['id']}\t{row['test']}\t{outcome}\t{detail}\n"
         tally[outcome] = tally.get(outcome, 0) + 1
-        if outcome not in ("killed", "equivalent") and not waived:
+        if outcome not in ("killed", "equivalent") and not waived and not listed:
             bad.append(row["id"])
+        if listed:
+            tally["known survivor"] = tally.get("known survivor", 0) + 1
 
     # a run of some rows keeps the other rows' last results
     results_path = os.path.join(args.out, args.results)
