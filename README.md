@@ -9,15 +9,15 @@ spectrum back over the same port. Eight job queues (four in the small build)
 share the engine under deficit round-robin with per-queue candidate quotas.
 
 This is release 1.0.1. Both builds have every feature of the requirements,
-pass the top-level suite, the random regression and the proofs, and are laid
-out whole at 2222 ps (450 MHz) with no negative slack at either corner. The
-whole mutant table and coverage were last run on release 1.0. No data
-corruption or hang is known. The known issues below are missed targets and
-limits of the checks.
+pass the top-level suite, the random regression, the proofs, coverage and the
+mutant table, and are laid out whole at 2222 ps (450 MHz) with no negative
+slack at either corner. No data corruption or hang is known. The known issues
+below are missed targets and limits of the checks.
 
 The repository also holds a second top level, the tree dedispersion engine
-`rsy_dd_top`, which is described in its own section below. It is new work
-towards the next block of the requirements and not yet laid out.
+`rsy_dd_top`, described in its own section below. It is the first of the
+companion blocks that the requirements list after Rousay-HSU, and it is not yet
+laid out.
 
 The RTL is Verilog-2005 and the testbench SystemVerilog. The specification is
 `doc/interface.rst` (`doc/dd_interface.rst` for the dedispersion engine). The
@@ -107,9 +107,7 @@ Slack is in ps at 2222 ps. WC is the slow corner and BC the fast one.
 
 | Figure | Target | Large | Small | Measured by |
 | --- | --- | --- | --- | --- |
-| Test runs (unit benches and top level), release 1.0, not run again | all pass | 186 passed, 0 failed, 3 known failures | | `make test` |
-| Top-level suite, release 1.0.1 | all pass | 102 passed, 0 failed, 3 known failures (both builds) | | `make test-top` |
-| Scheduler unit bench, release 1.0.1 | all pass | 26 passed, 0 failed (both builds) | | `make test-sched` |
+| Test runs (unit benches and top level) | all pass | 190 passed, 0 failed, 3 known failures | | `make test` (`test-top` and the unit suites) |
 | Random multi-queue regression, seeds 1000 to 1199 | all pass | 200 of 200 passed | 200 of 200 passed | `make regress SEEDS=200 JOBS=2` |
 | Throughput, one 2^20-bin job (bins per cycle) | at least 0.95 | 0.9993 | 0.9990 | `make test-top` (`throughput`) |
 | Throughput, back-to-back 2^20-bin jobs | at least 0.95 | 0.9997 | 0.9994 | `make test-top` (`throughput_b2b`) |
@@ -133,9 +131,8 @@ Slack is in ps at 2222 ps. WC is the slow corner and BC the fast one.
 | Routed netlist equal to the RTL | proved | equivalent | equivalent | `make equiv BUILD=... NETLIST=build/pnr/BUILD/rsy_top.v` |
 | Netlist runs a top-level test | pass | `all_sums`, `random_spectra` pass, synthesized and routed | pass, synthesized and routed | `make gate-test BUILD=... [NETLIST=...]` |
 | Netlist from X leaves reset with every control output known | pass | pass, synthesized and routed | pass, synthesized and routed | `make gate-reset BUILD=... [NETLIST=...]` |
-| Line, branch and cover-point coverage, both builds together, release 1.0, not run again | 90%, every cover point | lines 99.9%, branches 99.4%, 63 of 63 cover points | | `make coverage` |
-| Mutants, release 1.0 | all killed, at most two waived | 26 killed, 2 proved equivalent, 2 waived | | `make mutants` |
-| The seven mutants in `rtl/sched/`, release 1.0.1 | all killed | 7 killed | | `make mutants MUTANT_IDS="m08 m13 m18 m23 m27 m28 m31"` |
+| Line, branch and cover-point coverage, both builds together | 90%, every cover point | lines 99.5%, branches 99.2%, 63 of 63 cover points | | `make coverage` |
+| Mutants | all killed, at most two waived | 26 killed, 2 proved equivalent, 2 waived | | `make mutants` |
 
 Both builds are laid out whole, not at reduced sizes, from one configuration
 and one constraints file (`doc/layout.rst`). The scheduler's wait bound,
@@ -279,3 +276,56 @@ The RTL is in `rtl/dd/`, with the file lists `rtl/rsy_dd_large.f` and
 `rtl/rsy_dd_small.f`. The testbench, models, checkers and tests are in
 `dv/dd/`. `make lint`, `make test` and `make elab` cover both builds of the
 engine, and `make synth BLOCK=dd` and `make synth-small BLOCK=dd` synthesize it.
+
+### Measured results
+
+Throughput is in output samples per cycle as a fraction of 2R, from a job's
+first row read to its last output B, with the memory latency uniform over 200
+to 450 cycles.
+
+| Figure | Target | Large | Small | Measured by |
+| --- | --- | --- | --- | --- |
+| Top-level tests, both builds | all pass | 101 passed, 0 failed | | `make test` (`test-dd`) |
+| Unit benches, both builds | all pass | 102 passed, 0 failed | | `make test` (`test-dd-job` and the other five) |
+| Checker self-test, one planted fault per top-level assertion | every fault reported | 55 of 55 | | `make test` (`test-dd-checkers`) |
+| Outputs against the bit-exact model | exact | exact | exact | `make test` (every test) |
+| Chains over all levels of C = 256 against the NumPy direct sum | exact | exact | exact | `make test` (`chains`) |
+| Pulse along a sweep of d samples over noise | peak at trial d | met | met | `make test` (`pulse`) |
+| Throughput, k = log2 R, 16-bit rows, C = 256, T_out = 4,096 | at least 0.90 | 0.957 | 0.960 | `make test` (`throughput_wide`) |
+| The same with 25% of R beats stalled | at least 0.70 | 0.732 | 0.739 | `make test` (`throughput_wide_stall`) |
+| The same with 8-bit rows and the stalls | at least 0.90 | 0.966 | 0.980 | `make test` (`throughput_narrow_stall`) |
+| Next job's first row read after the previous completion's B | within 32 cycles | 14 | 14 | `make test` (`start_gap`) |
+| The same for a table job | within 32 cycles | 17 | 17 | `make test` (`start_gap_table`) |
+| Table job at T_out = 256 against the same job without a table | at least 0.95 of its rate | 0.478 against 0.480 | 0.504 against 0.502 | `make test` (`throughput_table`) |
+| Synthesis, worst setup slack at WC | 0 or more | +167.7 | +111.8 | `make synth BLOCK=dd`, `make synth-small BLOCK=dd` |
+| Synthesis, area and cells (registers) | | 107,571 um2, 292,707 (78,014) | 49,125 um2, 115,007 (29,451) | the same |
+| Mutants of the engine's units | all killed, at most two waived | 25 killed, 5 survived (listed below) | | `make mutants` |
+
+### Known issues
+
+- The engine is not laid out, and it has no proofs, coverage closure or
+  netlist checks yet. Its checker properties run in simulation only.
+- At T_out = 256 a pass sustains only about 0.48 (large) and 0.50 (small) of
+  2R (`throughput_table`), against 0.96 at T_out = 4,096. The specification
+  sets its targets at T_out = 4,096 only. Short row windows fill 512-byte
+  bursts only partly, so the outstanding reads cover less of the memory
+  latency.
+- A ring write always wins the ring's RAM port, so a run of back-to-back R
+  beats to one ring longer than about 22 cycles (large) or 46 (small) stalls
+  the whole network, as the specification's rule implies.
+- An AR that the row fetch decided in the cycle before a job stops can still
+  be offered in the stop's first cycle, which the specification allows.
+- The throughput tests run one seed each. The largest T_out and L with full
+  output, RANGE together with a write error, and a second ABORT write clearing
+  ABORT_DONE are not simulated. A window ending at the end of a row of the
+  largest L cannot be built, because offsets are 16 bits.
+- The saturation count of a stopped job is checked only as an upper bound.
+- Five of the engine's 30 mutants survive their tests and are not yet
+  resolved (`dv/mutants/known_survivors.list`, with the reason for each). Four
+  change a reset value or a term that legal traffic is believed never to reach
+  (m32, m43, m46 and m50), which needs a proof, and one (m44) needs a unit test
+  that delays `job_stop` after the row fetch's own RANGE find. `make mutants`
+  reports them without failing.
+- Retiming the small build's synthesized netlist outside the make targets
+  shows an output assembler path with +24.8 ps, where synthesis reports more
+  than +265 ps. Layout may need that path shortened.
