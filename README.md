@@ -299,7 +299,7 @@ to 450 cycles.
 | Table job at T_out = 256 against the same job without a table | at least 0.95 of its rate | 0.478 against 0.480 | 0.504 against 0.502 | `make test` (`throughput_table`) |
 | Synthesis, worst setup slack at WC | 0 or more | +167.7 | +111.8 | `make synth BLOCK=dd`, `make synth-small BLOCK=dd` |
 | Synthesis, area and cells (registers) | | 107,571 um2, 292,707 (78,014) | 49,125 um2, 115,007 (29,451) | the same |
-| Mutants of the engine's units | all killed, at most two waived | 25 killed, 5 survived (listed below) | | `make mutants` |
+| Mutants of the engine's units | all killed, at most two waived | 25 killed, 1 proved equivalent, 2 waived, 2 survived (listed below) | | `make mutants` |
 
 ### Known issues
 
@@ -320,12 +320,12 @@ to 450 cycles.
   ABORT_DONE are not simulated. A window ending at the end of a row of the
   largest L cannot be built, because offsets are 16 bits.
 - The saturation count of a stopped job is checked only as an upper bound.
-- Five of the engine's 30 mutants survive their tests and are not yet
-  resolved (`dv/mutants/known_survivors.list`, with the reason for each). Four
-  change a reset value or a term that legal traffic is believed never to reach
-  (m32, m43, m46 and m50), which needs a proof, and one (m44) needs a unit test
-  that delays `job_stop` after the row fetch's own RANGE find. `make mutants`
-  reports them without failing.
+- Two of the engine's 30 mutants survive their tests and are not yet
+  resolved (`dv/mutants/known_survivors.list`, with what was run on each).
+  Both change a reset value in the row fetch (m43, m46) and need an
+  equivalence proof. `make mutants` reports them without failing. Two more
+  are waived as behaviour the specification leaves open (m32, m44), as
+  `dv/mutants/README.rst` explains.
 - Retiming the small build's synthesized netlist outside the make targets
   shows an output assembler path with +24.8 ps, where synthesis reports more
   than +265 ps. Layout may need that path shortened.
