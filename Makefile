@@ -9,6 +9,7 @@ include dv/unit/pref/pref.mk
 include dv/regress/regress.mk
 include dv/gate/gate.mk
 include dv/dd/dd.mk
+include dv/dd/regress.mk
 include dv/dd/unit/job/job.mk
 include dv/dd/unit/fetch/fetch.mk
 include dv/dd/unit/rtn/rtn.mk
@@ -75,6 +76,10 @@ help:
 	@echo "make mutants      every row of dv/mutants/mutants.tsv (MUTANT_IDS=m03 for one)"
 	@echo "                  the table is drawn once by $(PYTHON) dv/mutants/draw.py, which only adds rows"
 	@echo "make regress      SEEDS seeds per build of the random multi-queue test (SEEDS=$(SEEDS), JOBS=$(JOBS))"
+	@echo "make regress-dd   SEEDS seeds per build of the engine's random and random_start tests"
+	@echo "                  (SEEDS=$(DD_REGRESS_SEEDS), JOBS=$(JOBS)), not in CI"
+	@echo "make throughput-dd SEEDS seeds per build of each engine performance test, then the"
+	@echo "                  lowest, mean and highest figure against its target (SEEDS=$(DD_THROUGHPUT_SEEDS)), not in CI"
 	@echo "make equiv        equivalence of a netlist with the RTL (BUILD=large or small, NETLIST=...)"
 	@echo "make gate-test    all_sums and random_spectra on a netlist with the cell models"
 	@echo "make gate-reset   a netlist from X: every control output known through reset"
