@@ -1173,8 +1173,8 @@ always @(posedge clk) begin
   end
 end
 
-// kind 0 and 1: SLVERR and DECERR on the descriptor read after a running job; kind 2: SLVERR on
-// that job's completion B
+// kind 0: SLVERR on every beat of the descriptor read after a running job, kind 1: DECERR on its
+// last beat only, kind 2: SLVERR on that job's completion B
 task automatic halt_and_clear(int unsigned kind, bit [15:0] ring_register, string register_name);
   rsy_dd_job lead;
   rsy_dd_job behind[$];
@@ -1200,8 +1200,8 @@ task automatic halt_and_clear(int unsigned kind, bit [15:0] ring_register, strin
   host.post_descriptor(lead, 0);
   foreach (behind[n]) host.post_descriptor(behind[n], 0);
   if (kind == 2) u_hbm.inject_write_error(1, SLVERR, lead.slot, lead.slot + 64);
-  else u_hbm.inject_read_error(1, kind ? DECERR : SLVERR, -1, RSY_DD_DESC_ID, RSY_DD_DESC_ID,
-                               behind[0].slot, behind[0].slot + 64);
+  else u_hbm.inject_read_error(1, kind ? DECERR : SLVERR, kind ? RSY_DD_DESC_BYTES / DD_BEAT - 1 : -1,
+                               RSY_DD_DESC_ID, RSY_DD_DESC_ID, behind[0].slot, behind[0].slot + 64);
   host.ring_doorbell();
 
   while (halt_events.size() == 0 && cycles - start < 40000) @(posedge clk);
