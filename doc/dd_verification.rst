@@ -1,0 +1,524 @@
+===================================
+Dedispersion engine test plan
+===================================
+
+The tree dedispersion engine is verified at the top level by the testbench
+``rsy_dd_tb``, which places ``rsy_dd_top`` as ``u_dut`` between the AXI4 memory
+model ``u_hbm`` and a host model that drives APB and serves the descriptor
+ring. Every output beat, completion record, counter and burst is compared with
+the bit-exact model ``rsy_dd_ref_pkg``, and chains of passes over the whole
+tree are compared with the NumPy model ``rsy_dd_taylor.py``, which sums every
+channel along the staircase directly and knows nothing of passes. Protocol
+rules of the specification are checked by the memory model, by assertions in
+``rsy_dd_tb`` and by the bound checkers of ``dv/dd/checkers/``, which run in
+every test. Each unit is also tested alone on a bench of its own
+(``dv/dd/unit/``). The testbench itself is described in
+``dv/dd/tb/README.rst``.
+
+Testbench
+=========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 35 40
+
+   * - Part
+     - File
+     - Role
+   * - Testbench top
+     - ``dv/dd/tb/rsy_dd_tb.sv``
+     - Clock, reset, instances, port monitor, reset and interrupt
+       assertions, cycle watchdog, test dispatch by ``+TEST``
+   * - Host model and scoreboard
+     - ``dv/dd/tb/rsy_dd_tb_pkg.sv``
+     - APB master, descriptor ring, service by polling or by interrupt, the
+       checks of every completed job, final counter checks
+   * - Bit-exact model
+     - ``dv/dd/models/rsy_dd_ref_pkg.sv``
+     - Descriptor layout and the twelve validation rules, pass math,
+       rounding and saturation, RANGE, expected read and write bursts
+   * - Tree model
+     - ``dv/dd/models/rsy_dd_taylor.py``
+     - Full tree by direct summation, run on the files the chain tests write
+   * - Memory model
+     - ``dv/models/rsy_hbm.sv``
+     - AXI4 slave with latency, R stalls, random ready, B delay and injected
+       SLVERR or DECERR, which also checks the engine's burst rules
+   * - Bound checkers
+     - ``dv/dd/checkers/``
+     - Port and flow assertions on ``rsy_dd_top``, and one checker per unit
+       on the interfaces of the specification
+   * - Tests
+     - ``dv/dd/tests/rsy_dd_tests.svh``, ``rsy_dd_error_tests.svh``,
+       ``rsy_dd_reg_tests.svh``
+     - Functional and performance tests, error, abort and reset tests,
+       register, control and counter tests
+
+A test builds each descriptor together with its rows and table, and the
+reference model computes every expected sample, burst and count before the
+job is posted. The monitor gives every row read and output write to the oldest
+job whose completion record has not had its B, and compares every output
+sample with the model as its W beat passes. When ``DESC_HEAD`` passes a job,
+the host reads its record and checks the status, tag, counts, cycle bounds,
+the row, table and output bursts as sets, and for status OK every output row
+in memory. A job that stopped early may show only a subset of the expected
+bursts, each at most once.
+
+The memory model fails the test on a burst type, size or length the
+specification does not allow, a burst that leaves its 512-byte block, a reused
+row ARID, a second descriptor read, more bursts outstanding than the build
+allows, a wrong WLAST and a payload that changes before its ready. The
+testbench asserts that no AXI valid or ready, no ``apb_pready`` and no ``irq``
+is high in reset, that ``axi_rready`` stays high after it, that the control
+outputs are never unknown, and that every APB access has one wait state.
+
+Some checks read nets inside ``u_dut``. All of them are nets of the
+specification's internal interfaces (``job_start``, ``job_active``,
+``job_stop``, ``job_ev_*``, ``rtn_row_error``, ``fetch_range``,
+``fetch_table_error``, ``out_write_error``, ``out_record_offer``,
+``tree_out_valid``, ``out_tree_ready``, ``tree_wait_ring``,
+``tree_wait_out``) or of the ports. The counter tests preset the halves of a
+64-bit counter through ``u_dut.u_regs.u_<counter>.low_q`` and ``high_q``.
+
+Running the tests
+=================
+
+Tests are listed in ``dv/dd/tests/tests.list``, one run per line: name, build,
+seed, then plusargs or the word ``random-init``. Every test runs in both
+builds, and some run on further seeds in one of them. A run passes when the simulator exits cleanly and prints ``TEST <name>
+PASS``, which it does only when no check has failed. A run that reaches the
+cycle watchdog, an unknown test name or a missing model file fails.
+
+``random-init`` starts every two-state variable of ``rsy_dd_top`` at a value
+drawn from the seed and adds ``+RANDOM_INIT``. The tests run with it fail
+unless some register of the engine did hold a random value before the reset.
+
+``make test-dd`` runs the list in both builds and is part of ``make test``.
+``make test-dd-checkers`` runs the checker self-test, and ``make
+test-dd-job``, ``-fetch``, ``-rtn``, ``-tree``, ``-out`` and ``-regs`` run the
+unit benches. ``make regress-dd`` and ``make throughput-dd`` run the random and
+performance tests over ranges of seeds outside CI.
+
+``dv/dd/tests/known_failures.list`` names the runs that fail on the current
+RTL (name, build, an optional ``seed=N``, reason). They are reported as
+``KNOWN`` and do not fail ``make test-dd``, and a listed run that passes is
+reported as such. A failing test stays in the list until the RTL is fixed.
+
+Features and tests
+==================
+
+Sections in parentheses are those of the specification.
+
+The math and the data path
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 25 35
+
+   * - Feature
+     - Tests
+     - Checked by
+   * - Every k and s, C from R to the build's largest, both sample widths,
+       every shift with ties, saturation and its count (The math)
+     - ``shapes``, ``levels``, ``channels``, ``widths``, ``shifts``,
+       ``saturation``
+     - Reference model on every W beat and in memory, saturation count
+       exact for jobs with status OK
+   * - Windows at every lane of a beat, several super-groups, samples outside
+       the windows never used (The math, Super-groups)
+     - ``lanes``, ``super_groups``, ``outside_windows``
+     - Reference model, samples outside the windows set to their largest
+       value
+   * - Passes chained into the full tree (A pass)
+     - ``chains``, ``pulse``
+     - Reference model, then the tree model on the final rows, and for
+       ``pulse`` the only peak at the pulse's trial and time
+   * - Offset table, tables over several 512-byte blocks, the largest L with
+       offsets up to 0xFFFF (Offset table, Fetch window and RANGE)
+     - ``tables``, ``row_length_max``
+     - Reference model, expected table and row bursts
+   * - Pitches, placements, 40-bit addresses, unlisted descriptor bits
+       (Memory formats)
+     - ``pitches``, ``wide_pitches``, ``spare_bits``
+     - Reference model, expected bursts
+   * - Burst shapes, IDs, 512-byte blocks, outstanding limits, W after AW,
+       full strobes (AXI use)
+     - Every test
+     - Memory model, monitor, top-level AXI checker
+   * - Completion record fields, cycle count bounds (Completion record)
+     - Every test
+     - Host model at ``DESC_HEAD``
+   * - Throughput targets, first row read within 32 cycles of the previous
+       record's B, table jobs at the rate of jobs without one (Performance,
+       Jobs)
+     - ``throughput_wide``, ``throughput_wide_stall``,
+       ``throughput_narrow_stall``, ``start_gap``, ``start_gap_table``,
+       ``throughput_table``, ``throughput_table_behind``
+     - Rates and gaps measured at the ports against the targets
+   * - Random shapes, tables, placements, invalid descriptors and memory
+       behaviour
+     - ``random`` (several seeds), ``back_to_back``
+     - Reference model
+
+Jobs and controls
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 25 35
+
+   * - Behaviour
+     - Tests
+     - Checked by
+   * - Descriptors read in ring order, one held beside the running job,
+       ``DESC_HEAD`` and ``DESC_TAIL`` through 0xFFFF (Descriptor ring,
+       Fetch and order)
+     - ``enable_gate``, ``tail_wrap``
+     - Every descriptor AR against the next index's slot, no read of index
+       n before the record B of index n - 2
+   * - ENABLE gates fetch and start, a running job completes when it clears
+       (Controls)
+     - ``enable_gate``, ``ring_busy``
+     - No AXI request while ENABLE is clear, no descriptor AR later than two
+       cycles after the write, the next job not started
+   * - Abort at six points through a table job, with row reads, table reads
+       and output writes all open, and with the record AW's first offer from
+       P + 1 to P + 8, where P is the PREADY cycle of the abort (Controls)
+     - ``abort_sweep`` (two seeds)
+     - Status by the P + 2 rule, both sides of the boundary required,
+       ENABLE cleared, ABORT_DONE interrupt only once the memory holds no
+       read or write, no fetch or start before it, then every job that
+       completes OK after ENABLE exact
+   * - Abort with a descriptor read open (answered SLVERR) and with a held
+       job's first table burst open (answered DECERR) (Controls)
+     - ``abort_dropped_reads``
+     - No halt, no read error, both jobs run once enabled again
+   * - A stopped job issues no new read or output burst (Errors)
+     - ``stop_quiet``
+     - No new row AR, table AR of the job or output AW offered after the
+       first cycle of ``job_stop``, for row SLVERR, row DECERR on one beat,
+       a later table burst's DECERR, an output SLVERR and an abort, each
+       required to stop with reads or writes still to come
+   * - The record follows the job's last read and last B (Completion,
+       Errors)
+     - Every test, ``read_errors``, ``write_errors``, ``stop_quiet``
+     - Monitor (row reads and output B), ``drain_watch`` in the memory,
+       ``stop_quiet`` also for the job's table reads
+   * - Status priority of ABORTED, READ_ERROR, RANGE and WRITE_ERROR
+       (Completion record)
+     - ``status_priority``
+     - Status against the stop events reported in the job
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 25 35
+
+   * - Error
+     - Tests
+     - Checked by
+   * - Invalid descriptor, each rule broken alone (see the table below),
+       between valid jobs (Descriptor, Errors)
+     - ``invalid_rules``, ``invalid``, ``random``
+     - Status INVALID, in ring order, no read or write but the record (the
+       rows, output and table of the broken descriptors lie in a range that
+       no AR or AW may touch), record cycles at most 40, the valid job on
+       the rule's edge exact
+   * - RANGE one sample past the row at i = 0 and i = 2^k - 1, for k = log2 R
+       and k = 2, and the same entries just fitting (Fetch window and RANGE)
+     - ``range_edges``
+     - Status RANGE, no burst of the failing super-group or later, its
+       output rows unchanged, the next job exact
+   * - RANGE in super-group 12 after earlier super-groups were written, at
+       i = 0 and i = 2^k - 1
+     - ``range_after_output``
+     - Written bursts read back from memory after the next job, rows from
+       super-group 12 on unchanged
+   * - SLVERR on every beat of a row burst, DECERR on one beat of a row
+       burst, SLVERR on a later table burst, DECERR on the first table burst
+       (Errors)
+     - ``read_errors``, ``stop_quiet``
+     - Status READ_ERROR, ``READ_ERRORS``, ``IRQ_STATUS.JOB_ERROR``, no row
+       read open at the record, the next job exact (its rows differ, so a late
+       beat in a ring would show)
+   * - SLVERR and DECERR on an output B (Errors)
+     - ``write_errors``, ``stop_quiet``
+     - Status WRITE_ERROR, ``WRITE_ERRORS``, every offered burst answered
+       before the record, the jobs before and after exact
+   * - SLVERR and DECERR on a descriptor read, DECERR on its last beat only
+       (Errors)
+     - ``ring_halts``, ``halt_clear``, ``register_spec_map``
+     - ``HALT_DESC``, ``IRQ_STATUS.HALT`` and ``irq``, ``DESC_HEAD`` not
+       past the failed index, no descriptor AR and no start during the halt,
+       the refused descriptor run after the restart
+   * - SLVERR and DECERR on a completion B (Errors)
+     - ``ring_halts``, ``halt_clear``, ``register_spec_map``
+     - ``DESC_HEAD`` advanced, ``JOBS`` counted, ``HALT_COMPLETION``, the held
+       job not started, restart
+   * - Saturations of a stopped job counted only for the samples it wrote
+       (Rounding and saturation)
+     - ``stopped_saturation``
+     - Record against the saturated samples in the bursts written, for a row
+       SLVERR, RANGE and an abort (a known failure)
+
+Descriptor rules
+----------------
+
+``invalid_rules`` breaks each rule alone, as the model confirms, and follows
+each broken descriptor with a valid one on the rule's edge. ``invalid`` breaks
+each rule once more on a different base descriptor, each followed by a valid
+job.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 52 40
+
+   * - Rule
+     - Broken in ``invalid_rules``
+     - Valid edge
+   * - 1
+     - ``IN_BASE`` 32 bytes off, ``OUT_BASE`` 16 off, ``TABLE_BASE`` 8 off
+       with Table set
+     - Aligned bases, and an unaligned ``TABLE_BASE`` without Table in
+       ``spare_bits``
+   * - 2
+     - ``IN_PITCH`` and ``OUT_PITCH`` 32 and 16 bytes past a multiple of 64
+     - Pitches that are multiples of 64
+   * - 3
+     - c = log2 R - 1 and the build's largest c + 1
+     - c = log2 R
+   * - 4
+     - k = 0 and k = log2 R + 1
+     - k = 1 and k = log2 R
+   * - 5
+     - s + k = c + 1
+     - s + k = c
+   * - 6
+     - Shift 16 and 31
+     - Shift 15
+   * - 7
+     - Table with s = 1
+     - Table with s = 0
+   * - 8
+     - T_out 0 and S / 2
+     - T_out = S
+   * - 9
+     - L = 0 (also breaks rule 10) and the build's largest L + 1
+     - The build's largest L
+   * - 10
+     - L one sample short of ``T_out + (2^k - 1) * 2^s``
+     - L equal to it
+   * - 11
+     - ``IN_PITCH`` 64 bytes short of the row
+     - ``IN_PITCH`` equal to the rounded row
+   * - 12
+     - ``OUT_PITCH`` 64 bytes short of ``2 * T_out``, and 0
+     - ``OUT_PITCH`` equal to ``2 * T_out``
+
+Reset
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 25 35
+
+   * - Behaviour (Reset)
+     - Tests
+     - Checked by
+   * - Every output quiet while in reset
+     - Every test, ``reset_traffic``, ``reset_registers``, ``apb_in_reset``
+     - Testbench assertions, and in these tests every cycle of reset. In
+       ``reset_registers`` also the moment ``rst_n`` falls, at a random point
+       of a cycle
+   * - Reset in mid-traffic, with reads and writes open
+     - ``reset_traffic``, ``reset_registers``
+     - Ports quiet, memory model reset with the block, jobs after the reset
+       exact, counters from zero
+   * - An APB access in the first cycle after the release
+     - ``reset_traffic`` (read), ``reset_registers`` (a read after a reset in
+       traffic, a write after a reset alone)
+     - One wait state, no PSLVERR, the value read or written
+   * - Every register back at its reset value, after a reset alone and a
+       reset in traffic with the ring, interrupt, status and counter
+       registers away from theirs
+     - ``reset_registers``
+     - Every register of the map read back
+   * - A run from a random start state
+     - ``random_start``, ``random_start_map``
+     - ``ID``, ``STATUS``, ``IRQ_STATUS``, ``DESC_SIZE``, or every register
+       of the map, then jobs exact
+   * - An APB access started while ``rst_n`` is low
+     - ``apb_in_reset``
+     - The access waits and completes after the release with the value of
+       its own address (a known failure)
+
+Registers
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 25 35
+
+   * - Behaviour (Registers)
+     - Tests
+     - Checked by
+   * - Reset values, access types, whole-register writes whatever the
+       strobes and protection, address bits 1:0 ignored
+     - ``register_map``, ``register_spec_map``
+     - Every register read, RO writes refused with PSLVERR, RW fields by
+       their mask, ``IRQ_STATUS`` not set by writes
+   * - PSLVERR and read data 0 on unmapped addresses, nothing changed
+     - ``register_map``, ``register_spec_map``
+     - Every unmapped word of the first 256 bytes and one word of every
+       256-byte page above, then every register read back
+   * - ``DESC_SIZE`` 1 to 15 only, ring writes clear the pointers
+     - ``register_map``
+     - PSLVERR and the value kept for 0, 16, 17, 19 and all ones
+   * - Ring registers refused while not idle
+     - ``ring_busy``, ``ring_busy_drain``, ``halt_clear``
+     - PSLVERR and the registers unchanged with ENABLE set, with a job
+       running after ENABLE cleared, with a descriptor read open and no job,
+       while an abort drains, and on a halted ring
+   * - A halt cleared by a write of ``DESC_BASE_LO``, ``DESC_BASE_HI`` or
+       ``DESC_SIZE`` alone, and not by ``DESC_TAIL`` or ENABLE
+     - ``halt_clear``, ``ring_halts``
+     - STATUS, ``DESC_HEAD`` and ``DESC_TAIL`` after each write,
+       ``IRQ_STATUS.HALT`` kept until its own clear
+   * - STATUS BUSY and IDLE against the engine's state
+     - ``status_busy``
+     - Every poll against jobs running and transfers open in the read's
+       cycles and the two before
+   * - An event and a clearing write in one cycle, for every
+       ``IRQ_STATUS`` bit
+     - ``irq_clear`` (DONE, JOB_ERROR), ``irq_meet`` (HALT, ABORT_DONE)
+     - Each round replays a run from reset and puts the clear's PREADY from
+       three cycles before the event to three after. The bit stays set
+       unless the clear comes later, and one round must meet the event's
+       cycle
+   * - ``irq`` follows ``IRQ_STATUS & IRQ_ENABLE``
+     - ``irq_clear``, ``irq_meet``, ``halt_clear``, ``register_spec_map``
+     - The line after every enable change and event, for every bit
+   * - ``JOBS``, ``READ_ERRORS``, ``WRITE_ERRORS``, ``OUT_SAMPLES`` and
+       ``SAT_SAMPLES`` against the testbench's counts
+     - ``counters``, and the final checks of every test
+     - Completion records, W beats seen, the model's saturation counts
+   * - ``BUSY``, ``WAIT_RING`` and ``WAIT_OUT`` against the testbench's counts
+     - ``counters``
+     - Cycles of ``job_active``, ``tree_wait_ring`` and ``tree_wait_out``
+   * - ``BUSY`` against the cycles from ``job_start`` to the record B
+     - ``busy_span``
+     - Sum over every job, including an invalid one and a read error (a
+       known failure)
+   * - ``WAIT_OUT`` against the network's output handshake
+     - ``wait_out_handshake``
+     - Cycles with ``tree_out_valid`` high and ``out_tree_ready`` low
+   * - Carry into the HI half and the 64-bit wrap of every 64-bit counter
+     - ``counter_carry``, ``counter_wrap``
+     - LO halves preset near a carry, or both halves near all ones, then a
+       job. ``BUSY`` is also read with its carry between the LO and the HI
+       read
+   * - A LO read holds the same counter's HI half
+     - ``counter_hold``, ``counter_carry``
+     - For each 64-bit counter the HI half is moved between the LO and the
+       HI read, and the HI read must return the value held
+   * - The C header against the register map
+     - ``make lint``, ``register_spec_map``
+     - ``dv/dd/scripts/check_regs_h.py`` compiles ``sw/rsy_dd_regs.h`` in
+       both builds and compares every register offset, field, reset value,
+       structure offset and build constant with a table written from the
+       specification. ``register_spec_map`` compares the testbench's
+       register constants with a map written out by hand and reads the
+       engine at those offsets
+
+Unit benches
+============
+
+Each unit bench drives one unit alone with its bound checker in place and
+computes its expected values from the specification, without reading the
+RTL. Each bench's README describes its stand-ins and tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - Unit
+     - Bench
+     - What it checks
+   * - ``rsy_dd_job``
+     - ``dv/dd/unit/job/``
+     - Validation against its own reading of the twelve rules, running job
+       fields, ring order, status priority and the abort rule, halts
+   * - ``rsy_dd_fetch``
+     - ``dv/dd/unit/fetch/``
+     - Every row AR, stream start and table burst against the fetch window
+       formulas, RANGE, slot order
+   * - ``rsy_dd_rtn``
+     - ``dv/dd/unit/rtn/``
+     - Ring contents after interleaved and failing bursts, fill notices, tag
+       frees, beats dropped after a stop
+   * - ``rsy_dd_tree``
+     - ``dv/dd/unit/tree/``
+     - Network outputs against the pass math, saturation counts, wait pulses
+       and slot frees
+   * - ``rsy_dd_out``
+     - ``dv/dd/unit/out/``
+     - Every AW and W beat, the completion record, stops and write errors
+   * - ``rsy_dd_regs``
+     - ``dv/dd/unit/regs/``
+     - Every access, PSLVERR, ``irq`` and the ``regs_*`` outputs against a
+       model of the register table, counter carries
+
+``make test-dd-checkers`` runs the checker self-test. A stimulus module drives
+the two top-level checkers alone, first cleanly, when no assertion may fire,
+then with one planted fault per assertion, each of which must be reported by
+its own assertion.
+
+What is not tested
+==================
+
+* An APB access whose setup phase falls in reset has no passing test.
+  ``apb_in_reset`` fails on the current RTL, and the regs checker's one-wait
+  assertion also fires on such an access, since the specification asks both
+  for one wait state on every access and for an access to wait in reset.
+* Whether the HI holding register is shared between counters is not tested.
+  Only a LO read followed by a HI read of the same counter is.
+* ``WAIT_RING`` is compared only with the network's own ``tree_wait_ring``
+  pulses. No net of the specification shows a row reader without a sample,
+  so the testbench has no count of its own.
+* ``BUSY`` in ``counters`` is compared with ``job_active``, which the engine
+  drives. ``busy_span`` compares it with the ports and fails.
+* RANGE together with a write error, and a second ABORT write clearing
+  ``STATUS.ABORT_DONE``, are not simulated.
+* An abort on a halted ring, an abort while an invalid descriptor is the
+  running job, and a ring register write in the cycle a halt or an abort
+  completes are not simulated.
+* An error on the first table burst of a held job that is not aborted is
+  simulated in ``read_errors`` only where that burst happens to be read
+  while the job before it runs. No test requires it.
+* The block has one reset. The memory model is always reset with the block,
+  as the specification requires, so a memory that keeps responses across the
+  engine's reset is not modelled.
+
+Known failures
+==============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test (both builds)
+     - Cause
+   * - ``busy_span``
+     - ``job_active`` stays high in the cycle after the record B, so ``BUSY``
+       counts one cycle more per job than the span from ``job_start`` to the
+       record B
+   * - ``apb_in_reset``
+     - An access whose setup phase falls in reset completes after the
+       release on the address held in reset. A read of ``CONFIG`` returns
+       ``ID``, and a write to ``IRQ_ENABLE`` returns PSLVERR and is lost
+   * - ``stopped_saturation``
+     - A job stopped by a row read error, RANGE or an abort counts the
+       saturations of samples it computed and never wrote
