@@ -29,11 +29,17 @@ module rsy_dd_regs_chk #(
   assign write_done = apb_psel && apb_penable && apb_pready && apb_pwrite && !apb_pslverr;
 
   // reset
+  // the first clock edge is exempt: from a random start, a register whose reset net starts low
+  // sees no falling edge and is cleared only by that edge
+  logic first_edge_done = 1'b0;
+
+  always @(posedge clk) first_edge_done <= 1'b1;
+
   a_pready_reset :
-  assert property (@(posedge clk) !rst_n |-> !apb_pready);
+  assert property (@(posedge clk) first_edge_done && !rst_n |-> !apb_pready);
 
   a_irq_reset :
-  assert property (@(posedge clk) !rst_n |-> !irq);
+  assert property (@(posedge clk) first_edge_done && !rst_n |-> !irq);
 
   // exactly one wait state
   a_one_wait :
