@@ -1077,6 +1077,223 @@ task automatic test_status_priority();
   require(event_mixes[3] == 2 && event_mixes[5] == 2, "a pair of stop events did not meet");
 endtask
 
+// RANGE and a write error in one job
+
+// the output bursts of the job at the head of the order by AW and B cycle, the first RANGE
+// and the first error B. A stopped job offers no new output AW, and no row AR past the stop's
+// first cycle.
+bit pair_watch = 0;
+longint unsigned pair_aw[$];
+longint unsigned pair_b[$];
+bit pair_records[$];
+longint unsigned pair_range = 0;
+longint unsigned pair_error_b = 0;
+bit pair_stop_before = 0;
+bit pair_aw_waiting = 0;
+bit pair_ar_waiting = 0;
+
+always @(posedge clk) begin
+  if (in_reset) begin
+    pair_stop_before = 0;
+    pair_aw_waiting = 0;
+    pair_ar_waiting = 0;
+    pair_records.delete();
+  end else begin
+    if (pair_watch && monitor.order.size() > 0) begin
+      automatic bit record = axi_awaddr == monitor.order[0].slot;
+      if (u_dut.job_stop === 1'b1 && axi_awvalid === 1'b1 && !pair_aw_waiting && !record)
+        fail($sformatf("%0s: output AW 0x%0h offered after the job stopped",
+                       monitor.order[0].name, axi_awaddr));
+      if (u_dut.job_stop === 1'b1 && pair_stop_before && axi_arvalid === 1'b1 && !pair_ar_waiting
+          && axi_arid < RSY_DD_RD_TAGS)
+        fail($sformatf("%0s: row AR 0x%0h offered past the stop's first cycle",
+                       monitor.order[0].name, axi_araddr));
+      if (axi_awvalid === 1'b1 && axi_awready === 1'b1) begin
+        pair_records.push_back(record);
+        if (!record) pair_aw.push_back(cycles);
+      end
+      if (axi_bvalid === 1'b1 && axi_bready === 1'b1 && pair_records.size() > 0)
+        if (!pair_records.pop_front()) begin
+          pair_b.push_back(cycles);
+          if (axi_bresp != RSY_DD_RESP_OKAY && pair_error_b == 0) pair_error_b = cycles;
+        end
+      if (u_dut.fetch_range === 1'b1 && pair_range == 0) pair_range = cycles;
+    end
+    pair_stop_before = u_dut.job_stop === 1'b1;
+    pair_aw_waiting = axi_awvalid === 1'b1 && axi_awready !== 1'b1;
+    pair_ar_waiting = axi_arvalid === 1'b1 && axi_arready !== 1'b1;
+  end
+end
+
+function automatic void pair_clear();
+  pair_aw.delete();
+  pair_b.delete();
+  pair_range = 0;
+  pair_error_b = 0;
+endfunction
+
+// output of a stopped job: every burst answered OKAY holds the model's samples, and every other
+// expected burst still holds the fill
+function automatic int unsigned check_stopped_output(rsy_dd_job job, bit [15:0] fill);
+  bit [1:0] resp_of[bit [47:0]];
+  rsy_dd_burst_t bursts[$];
+  int unsigned wrong = 0;
+  int unsigned stored_bursts = 0;
+  foreach (job.out_bursts[i])
+  resp_of[burst_key(job.out_bursts[i].address, job.out_bursts[i].beats)] =
+      (i < job.out_resps.size()) ? job.out_resps[i] : DECERR;
+  for (int unsigned q = 0; q < job.model.groups(); q++) job.model.write_bursts(q, bursts);
+  foreach (bursts[b]) begin
+    bit [47:0] key = burst_key(bursts[b].address, bursts[b].beats);
+    bit stored = resp_of.exists(key) && resp_of[key] == RSY_DD_RESP_OKAY;
+    longint unsigned last = bursts[b].address + bursts[b].beats * RSY_DD_BEAT_BYTES;
+    if (stored) stored_bursts++;
+    for (longint unsigned address = bursts[b].address; address < last; address += 2) begin
+      int expected = stored ? job.model.expected_at(address) : int'(fill);
+      bit [15:0] seen = host.memory.read16(address);
+      if (expected < 0 || seen != expected[15:0]) begin
+        if (wrong++ < 4)
+          fail($sformatf("%0s: output 0x%0h holds 0x%04h, expected %0s (burst %0s)", job.name,
+                         address, seen, expected < 0 ? "no write" : $sformatf("0x%04h",
+                         expected), stored ? "answered OKAY" : "not stored"));
+      end
+    end
+  end
+  if (wrong > 4) fail($sformatf("%0s: %0d output samples wrong in all", job.name, wrong));
+  return stored_bursts;
+endfunction
+
+task automatic expect_irq_exact(bit [3:0] bits, string what);
+  bit [31:0] value;
+  host.read_ok(RSY_DD_REG_IRQ_STATUS, value);
+  if (value != 32'(bits)) fail($sformatf("%0s: IRQ_STATUS 0x%0h, expected 0x%0h", what, value,
+                                         bits));
+  host.write_ok(RSY_DD_REG_IRQ_STATUS, value);
+endtask
+
+// STATUS without halt or ABORT_DONE, and the counters against the records so far
+task automatic expect_quiet_status(string what);
+  bit [31:0] value;
+  host.read_ok(RSY_DD_REG_STATUS, value);
+  if (value[RSY_DD_STS_ABORT_DONE] || value[RSY_DD_STS_HALT_DESC]
+      || value[RSY_DD_STS_HALT_COMPLETION])
+    fail($sformatf("%0s: STATUS 0x%02h", what, value));
+  host.final_checks();
+endtask
+
+// a table job of 512 channels with RANGE in its last super-group, whose table starts 64 bytes
+// before a block's end. The walker checks a super-group only a few ahead of the generators, so
+// output bursts of earlier super-groups are open when it reaches RANGE, and a write error early
+// in the job comes well before it.
+function automatic rsy_dd_job pair_job(string name);
+  int unsigned room = 8;
+  rsy_dd_desc_t desc = shape(9, 0, LOG2R, 4 * BEAT_SAMPLES, 0, 1);
+  int unsigned rows[][];
+  int unsigned entries[];
+  int unsigned last_group = (1 << (desc.c - LOG2R)) - 1;
+  desc.len += room;
+  desc.in_pitch = (longint'(desc.len) * 2 + 63) / 64 * 64;
+  desc.use_table = 1;
+  desc.table_base = host.allocate(4096, 4096, RSY_DD_BLOCK_BYTES - 64);
+  entries = new[1 << desc.c];
+  foreach (entries[r]) entries[r] = rnd.range(0, room);
+  entries[last_group*ROWS+rnd.range(0, ROWS-1)] = room + 1;
+  random_rows(1 << desc.c, desc.len, 0, 65535, rows);
+  return place(name, desc, rows, entries);
+endfunction
+
+// one run from reset of a RANGE job alone, with the index-th output burst answered with an
+// error (none if negative), then a plain job
+task automatic range_first_round(int index, output rsy_dd_job job, output rsy_dd_job after);
+  bit [15:0] fill = 16'h5a5a;
+  restart_block(4);
+  busy_memory();
+  start_engine(3);
+  job = pair_job("RANGE, then write error");
+  after = random_job("after RANGE and write error", shape(LOG2R + 1, 1, LOG2R - 1,
+                                                          4 * BEAT_SAMPLES, 0, 1));
+  host.fill(job.desc.out_base, output_bytes(job.desc), {fill, fill});
+  job.allowed_status = 1 << RSY_DD_ST_RANGE;
+  if (index >= 0)
+    u_hbm.inject_write_error(index + 1, SLVERR, job.desc.out_base,
+                             job.desc.out_base + output_bytes(job.desc));
+  pair_clear();
+  pair_watch = 1;
+  host.post_descriptor(job);
+  host.wait_completion(job);
+  pair_watch = 0;
+  if (index >= 0) begin
+    int unsigned stored;
+    require(u_hbm.injected_errors == 1, "the write error was not injected");
+    require(pair_range != 0 && pair_error_b > pair_range, $sformatf(
+            "RANGE at %0d and the error B at %0d are not in that order", pair_range,
+            pair_error_b));
+    require(job.status == RSY_DD_ST_RANGE, $sformatf("%0s completed with status %0d", job.name,
+                                                     job.status));
+    stored = check_stopped_output(job, fill);
+    require(stored > 0, "no output burst of the RANGE job was stored");
+    expect_irq_exact((1 << RSY_DD_IRQ_DONE) | (1 << RSY_DD_IRQ_JOB_ERROR), job.name);
+    expect_quiet_status(job.name);
+    $display("%0s: RANGE at %0d, error B at %0d on output burst %0d of %0d, %0d stored",
+             test_name, pair_range, pair_error_b, index, job.out_bursts.size(), stored);
+  end
+  host.post_descriptor(after);
+  host.wait_completion(after);
+endtask
+
+task automatic test_range_write_error();
+  rsy_dd_job job;
+  rsy_dd_job after;
+  bit [15:0] fill = 16'h5a5a;
+  int index = -1;
+  int unsigned stored;
+
+  // a run without the error finds the last output burst accepted before RANGE and answered
+  // after it. The run is repeated from reset with that burst's B an error, which changes
+  // nothing before the B.
+  range_first_round(-1, job, after);
+  require(pair_range != 0, "the RANGE job reported no RANGE");
+  require(pair_aw.size() == pair_b.size(), $sformatf("%0d output AWs and %0d Bs", pair_aw.size(),
+                                                      pair_b.size()));
+  foreach (pair_aw[i]) if (pair_aw[i] < pair_range && pair_b[i] > pair_range) index = i;
+  require(index >= 0, $sformatf("no output burst was open at RANGE (%0d bursts, RANGE at %0d)",
+                                pair_aw.size(), pair_range));
+  if (index < 0) return;
+  range_first_round(index, job, after);
+
+  // a write error early in the first super-group, RANGE in the last one
+  job = pair_job("write error, then RANGE");
+  host.fill(job.desc.out_base, output_bytes(job.desc), {fill, fill});
+  job.allowed_status = 1 << RSY_DD_ST_WRITE_ERROR;
+  u_hbm.inject_write_error(2, DECERR, job.desc.out_base, job.desc.out_base + output_bytes(job.desc
+                           ));
+  pair_clear();
+  pair_watch = 1;
+  host.post_descriptor(job);
+  host.wait_completion(job);
+  pair_watch = 0;
+  require(u_hbm.injected_errors == 2, "the second write error was not injected");
+  require(pair_error_b != 0 && (pair_range == 0 || pair_range > pair_error_b), $sformatf(
+          "the error B at %0d does not come before RANGE at %0d", pair_error_b, pair_range));
+  require(job.status == RSY_DD_ST_WRITE_ERROR, $sformatf("%0s completed with status %0d",
+                                                         job.name, job.status));
+  require(job.row_bursts > 0 && job.model.range_group == job.model.groups() - 1,
+          "the job did not run as planned");
+  stored = check_stopped_output(job, fill);
+  expect_irq_exact((1 << RSY_DD_IRQ_DONE) | (1 << RSY_DD_IRQ_JOB_ERROR), job.name);
+  expect_quiet_status(job.name);
+  $display("%0s: error B at %0d, RANGE %0s, %0d of %0d output bursts stored", test_name,
+           pair_error_b, pair_range == 0 ? "never reported" : $sformatf("at %0d", pair_range),
+           stored, job.out_bursts.size());
+  after = random_job("after write error and RANGE", shape(LOG2R + 2, 0, LOG2R, 8 * BEAT_SAMPLES,
+                                                          1, 0));
+  host.post_descriptor(after);
+  finish_jobs();
+  require(host.write_errors == 1, $sformatf("%0d jobs completed WRITE_ERROR, expected 1",
+                                            host.write_errors));
+  require(host.status_count[RSY_DD_ST_RANGE] == 1, "the RANGE job was not counted once");
+endtask
+
 task automatic run_error_tests(input string name, output bit handled);
   handled = 1;
   case (name)
@@ -1090,6 +1307,7 @@ task automatic run_error_tests(input string name, output bit handled);
     "random_start": test_random_start();
     "abort_dropped_reads": test_abort_dropped_reads();
     "status_priority": test_status_priority();
+    "range_write_error": test_range_write_error();
     default: handled = 0;
   endcase
 endtask
