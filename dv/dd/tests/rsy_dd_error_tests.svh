@@ -1294,6 +1294,192 @@ task automatic test_range_write_error();
   require(host.status_count[RSY_DD_ST_RANGE] == 1, "the RANGE job was not counted once");
 endtask
 
+// a second ABORT write
+
+// STATUS.ABORT_DONE as the job unit drives it, by cycle
+longint unsigned abort_done_rises[$];
+longint unsigned abort_done_falls[$];
+bit abort_done_before = 0;
+
+always @(posedge clk) begin
+  if (in_reset) begin
+    abort_done_before = 0;
+  end else begin
+    if (u_dut.job_abort_done === 1'b1 && !abort_done_before) abort_done_rises.push_back(cycles);
+    if (u_dut.job_abort_done !== 1'b1 && abort_done_before) abort_done_falls.push_back(cycles);
+    abort_done_before = u_dut.job_abort_done === 1'b1;
+  end
+end
+
+function automatic int count_after(ref longint unsigned events[$], input longint unsigned from,
+                                   longint unsigned last_cycle = '1);
+  int count = 0;
+  foreach (events[i]) if (events[i] > from && events[i] <= last_cycle) count++;
+  return count;
+endfunction
+
+function automatic longint unsigned first_after(ref longint unsigned events[$],
+                                                input longint unsigned from);
+  foreach (events[i]) if (events[i] > from) return events[i];
+  return 0;
+endfunction
+
+// write ABORT and return P, the cycle of its PREADY
+task automatic abort_now(output longint unsigned p);
+  int unsigned seen = abort_writes.size();
+  host.write_ok(RSY_DD_REG_CTRL, 1 << RSY_DD_CTRL_ABORT);
+  #1;
+  require(abort_writes.size() == seen + 1, "the abort write was not seen");
+  p = abort_writes[abort_writes.size()-1];
+endtask
+
+// the interrupt of ABORT_DONE, with nothing open in the memory and no fetch or start before it
+task automatic wait_abort_done(longint unsigned p, string what);
+  while (!irq_seen && cycles - p < 40000) @(posedge clk);
+  require(irq_seen, $sformatf("%0s: no ABORT_DONE interrupt", what));
+  require(irq_reads_open == 0 && irq_writes_open == 0, $sformatf(
+          "%0s: ABORT_DONE with %0d reads and %0d writes open in the memory", what,
+          irq_reads_open, irq_writes_open));
+  require(count_after(desc_offers, p + 1, irq_cycle) == 0, $sformatf(
+          "%0s: descriptor read offered before ABORT_DONE", what));
+  require(count_after(job_starts, p + 1, irq_cycle) == 0, $sformatf(
+          "%0s: job started before ABORT_DONE", what));
+  require(count_after(abort_done_rises, p, irq_cycle) == 1, $sformatf(
+          "%0s: STATUS.ABORT_DONE rose %0d times before the interrupt", what,
+          count_after(abort_done_rises, p, irq_cycle)));
+endtask
+
+// the status of a job running at an abort with P: its own when its record AW was offered by
+// P + 2, ABORTED otherwise
+task automatic settle_aborted(rsy_dd_job job, longint unsigned p);
+  while (!job.record_offered) @(posedge clk);
+  job.allowed_status = (job.record_offer <= p + 2) ? 8'(1) << job.model.status
+      : 8'(1) << RSY_DD_ST_ABORTED;
+  host.wait_completion(job);
+endtask
+
+task automatic wait_traffic(rsy_dd_job job);
+  while (!(u_hbm.spectrum_outstanding > 0 && u_hbm.write_outstanding > 0) && !job.record_offered)
+    @(posedge clk);
+  require(!job.record_offered, $sformatf("%0s completed before its traffic was caught",
+                                         job.name));
+endtask
+
+task automatic test_abort_twice();
+  rsy_dd_job first;
+  rsy_dd_job held;
+  rsy_dd_job extra;
+  longint unsigned p;
+  longint unsigned p_enable;
+  longint unsigned p_again;
+  longint unsigned rise;
+  bit [31:0] value;
+  bit [3:0] error_bit;
+  int unsigned reads_open;
+  int unsigned writes_open;
+
+  slow_memory();
+  host.setup_ring(3);
+  host.write_ok(RSY_DD_REG_IRQ_ENABLE, 1 << RSY_DD_IRQ_ABORT_DONE);
+
+  // an abort while a job runs and the next is held
+  first = random_job("aborted first", shape(LOG2R + 2, 0, LOG2R, 16 * BEAT_SAMPLES, 0, 2));
+  held = random_job("held at both aborts", shape(LOG2R + 1, 1, 2, 4 * BEAT_SAMPLES, 1, 1));
+  host.post_descriptor(first, 0);
+  host.post_descriptor(held, 0);
+  host.ring_doorbell();
+  host.enable(1);
+  wait_traffic(first);
+  irq_watch = 1;
+  abort_now(p);
+  wait_abort_done(p, "first abort");
+  settle_aborted(first, p);
+  require(held.row_bursts == 0 && !held.record_offered, "the held job ran after the abort");
+  host.read_ok(RSY_DD_REG_STATUS, value);
+  require(value[RSY_DD_STS_ABORT_DONE] && !value[RSY_DD_STS_BUSY], $sformatf(
+          "STATUS 0x%02h after the first abort", value));
+  error_bit = (first.status != RSY_DD_ST_OK) << RSY_DD_IRQ_JOB_ERROR;
+  expect_irq_exact((1 << RSY_DD_IRQ_DONE) | error_bit | (1 << RSY_DD_IRQ_ABORT_DONE),
+                   "first abort");
+  irq_watch = 0;
+  @(posedge clk);
+  require(irq === 1'b0, "irq high with IRQ_STATUS clear");
+
+  // ABORT again with nothing open: ABORT_DONE falls, rises again and raises its interrupt
+  irq_watch = 1;
+  abort_now(p_again);
+  wait_abort_done(p_again, "second abort with nothing open");
+  require(count_after(abort_done_falls, p_again, irq_cycle) == 1, $sformatf(
+          "STATUS.ABORT_DONE fell %0d times after the second ABORT write",
+          count_after(abort_done_falls, p_again, irq_cycle)));
+  rise = first_after(abort_done_rises, p_again);
+  require(rise > first_after(abort_done_falls, p_again), "ABORT_DONE did not rise after its fall");
+  $display("%0s: first abort P %0d, job status %0d; second abort P %0d, ABORT_DONE fell at %0d and rose at %0d",
+           test_name, p, first.status, p_again, first_after(abort_done_falls, p_again), rise);
+  host.read_ok(RSY_DD_REG_STATUS, value);
+  require(value[RSY_DD_STS_ABORT_DONE] && value[RSY_DD_STS_IDLE] && !value[RSY_DD_STS_BUSY],
+          $sformatf("STATUS 0x%02h after the second abort", value));
+  expect_irq_exact(1 << RSY_DD_IRQ_ABORT_DONE, "second abort with nothing open");
+  irq_watch = 0;
+  host.read_expect(RSY_DD_REG_CTRL, 0, "CTRL after the second abort");
+  require(count_after(desc_offers, p_again) == 0 && count_after(job_starts, p_again) == 0,
+          "a descriptor was read or a job started with ENABLE clear");
+
+  // ENABLE clears ABORT_DONE, and the held job is fetched again and runs exactly
+  host.enable(1);
+  host.read_ok(RSY_DD_REG_STATUS, value);
+  require(!value[RSY_DD_STS_ABORT_DONE], $sformatf("STATUS 0x%02h after ENABLE", value));
+  host.wait_completion(held);
+  require(held.status == RSY_DD_ST_OK, "the held job did not complete OK");
+  expect_irq_exact(1 << RSY_DD_IRQ_DONE, "held job");
+
+  // ABORT, ENABLE and ABORT again, all while reads and writes of the aborted job are open.
+  // Nothing is fetched or started until ABORT_DONE, which comes once everything is answered.
+  first = random_job("aborted twice", shape(LOG2R + 2, 0, LOG2R, 16 * BEAT_SAMPLES, 1, 1));
+  held = random_job("held at the double abort", shape(LOG2R + 1, 0, LOG2R, 4 * BEAT_SAMPLES, 0,
+                                                      2));
+  extra = random_job("posted after the double abort", shape(LOG2R + 2, 1, 2, 2 * BEAT_SAMPLES, 0,
+                                                            1));
+  host.post_descriptor(first, 0);
+  host.post_descriptor(held, 0);
+  host.ring_doorbell();
+  wait_traffic(first);
+  irq_watch = 1;
+  abort_now(p);
+  host.enable(1);
+  p_enable = cycles;
+  abort_now(p_again);
+  reads_open = u_hbm.reads.size();
+  writes_open = u_hbm.write_outstanding;
+  require(!irq_seen && reads_open + writes_open > 0, $sformatf(
+          "the second ABORT came with %0d reads and %0d writes open, ABORT_DONE %0b", reads_open,
+          writes_open, irq_seen));
+  wait_abort_done(p, "ABORT, ENABLE, ABORT");
+  require(irq_cycle > p_again, "ABORT_DONE before the second ABORT write");
+  require(count_after(abort_done_falls, p_again, irq_cycle) == 0,
+          "STATUS.ABORT_DONE set and cleared between the aborts and their completion");
+  settle_aborted(first, p);
+  host.read_ok(RSY_DD_REG_STATUS, value);
+  require(value[RSY_DD_STS_ABORT_DONE] && value[RSY_DD_STS_IDLE], $sformatf(
+          "STATUS 0x%02h after the double abort", value));
+  host.read_expect(RSY_DD_REG_CTRL, 0, "CTRL after the double abort");
+  error_bit = (first.status != RSY_DD_ST_OK) << RSY_DD_IRQ_JOB_ERROR;
+  expect_irq_exact((1 << RSY_DD_IRQ_DONE) | error_bit | (1 << RSY_DD_IRQ_ABORT_DONE),
+                   "double abort");
+  irq_watch = 0;
+  require(held.row_bursts == 0 && !held.record_offered, "the held job ran during the aborts");
+
+  host.enable(1);
+  host.read_ok(RSY_DD_REG_STATUS, value);
+  require(!value[RSY_DD_STS_ABORT_DONE], $sformatf("STATUS 0x%02h after ENABLE", value));
+  host.post_descriptor(extra);
+  finish_jobs();
+  require(held.status == RSY_DD_ST_OK && extra.status == RSY_DD_ST_OK,
+          "a job after the double abort did not complete OK");
+  $display("%0s: double abort P %0d and %0d, ENABLE at %0d, ABORT_DONE at %0d, %0d reads and %0d writes open at the second, job status %0d",
+           test_name, p, p_again, p_enable, irq_cycle, reads_open, writes_open, first.status);
+endtask
+
 task automatic run_error_tests(input string name, output bit handled);
   handled = 1;
   case (name)
@@ -1308,6 +1494,7 @@ task automatic run_error_tests(input string name, output bit handled);
     "abort_dropped_reads": test_abort_dropped_reads();
     "status_priority": test_status_priority();
     "range_write_error": test_range_write_error();
+    "abort_twice": test_abort_twice();
     default: handled = 0;
   endcase
 endtask
