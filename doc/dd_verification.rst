@@ -205,10 +205,16 @@ Jobs and controls
      - Every test, ``read_errors``, ``write_errors``, ``stop_quiet``
      - Monitor (row reads and output B), ``drain_watch`` in the memory,
        ``stop_quiet`` also for the job's table reads
+   * - A second ABORT write after an abort has completed, and while one
+       still has reads and writes open (Controls)
+     - ``abort_twice``
+     - ``STATUS.ABORT_DONE`` cleared by the write and set again, its
+       interrupt, nothing fetched before it, the jobs after ENABLE
    * - Status priority of ABORTED, READ_ERROR, RANGE and WRITE_ERROR
        (Completion record)
-     - ``status_priority``
-     - Status against the stop events reported in the job
+     - ``status_priority``, ``range_write_error``
+     - Status against the stop events reported in the job, and RANGE with an
+       output write error in both orders
 
 Errors
 ------
@@ -490,8 +496,6 @@ What is not tested
   so the testbench has no count of its own.
 * ``BUSY`` in ``counters`` is compared with ``job_active``, which the engine
   drives. ``busy_span`` compares it with the ports and fails.
-* RANGE together with a write error, and a second ABORT write clearing
-  ``STATUS.ABORT_DONE``, are not simulated.
 * An abort on a halted ring, an abort while an invalid descriptor is the
   running job, and a ring register write in the cycle a halt or an abort
   completes are not simulated.
@@ -522,3 +526,7 @@ Known failures
    * - ``stopped_saturation``
      - A job stopped by a row read error, RANGE or an abort counts the
        saturations of samples it computed and never wrote
+   * - ``random_start`` at seed 3000, run by ``make regress-dd``
+     - From that random start ``apb_pready`` and ``irq`` are high at the
+       first clock edge with ``rst_n`` low. The regs checker reports it, and
+       the testbench's own reset assertions exempt that edge
