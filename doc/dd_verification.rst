@@ -526,7 +526,3 @@ Known failures
    * - ``stopped_saturation``
      - A job stopped by a row read error, RANGE or an abort counts the
        saturations of samples it computed and never wrote
-   * - ``random_start`` at seed 3000, run by ``make regress-dd``
-     - From that random start ``apb_pready`` and ``irq`` are high at the
-       first clock edge with ``rst_n`` low. The regs checker reports it, and
-       the testbench's own reset assertions exempt that edge
