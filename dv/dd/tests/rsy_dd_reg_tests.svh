@@ -1630,7 +1630,7 @@ task automatic test_stop_quiet();
 
   job = random_job("row DECERR on one beat", shape(LOG2R + 3, 0, LOG2R, 8 * BEAT_SAMPLES, 1, 2));
   job.allowed_status = 1 << RSY_DD_ST_READ_ERROR;
-  u_hbm.inject_read_error(rnd.range(20, 40), DECERR, 1, 0, RSY_DD_RD_TAGS - 1, job.desc.in_base,
+  u_hbm.inject_read_error(rnd.range(20, 40), DECERR, 0, 0, RSY_DD_RD_TAGS - 1, job.desc.in_base,
                           job.desc.in_base + input_bytes(job.desc));
   stopped.push_back(job);
   jobs.push_back(job);
