@@ -1480,6 +1480,8 @@ task automatic test_abort_twice();
            test_name, p, p_again, p_enable, irq_cycle, reads_open, writes_open, first.status);
 endtask
 
+`include "rsy_dd_long_tests.svh"
+
 task automatic run_error_tests(input string name, output bit handled);
   handled = 1;
   case (name)
@@ -1495,6 +1497,7 @@ task automatic run_error_tests(input string name, output bit handled);
     "status_priority": test_status_priority();
     "range_write_error": test_range_write_error();
     "abort_twice": test_abort_twice();
+    "largest_job": test_largest_job();
     default: handled = 0;
   endcase
 endtask
