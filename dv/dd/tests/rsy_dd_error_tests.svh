@@ -1184,10 +1184,10 @@ endtask
 // a table job of 512 channels with RANGE in its last super-group, whose table starts 64 bytes
 // before a block's end. The walker checks a super-group only a few ahead of the generators, so
 // output bursts of earlier super-groups are open when it reaches RANGE, and a write error early
-// in the job comes well before it.
+// in the job comes well before it. The shift averages the terms, so outputs rarely saturate.
 function automatic rsy_dd_job pair_job(string name);
   int unsigned room = 8;
-  rsy_dd_desc_t desc = shape(9, 0, LOG2R, 4 * BEAT_SAMPLES, 0, 1);
+  rsy_dd_desc_t desc = shape(9, 0, LOG2R, 4 * BEAT_SAMPLES, 0, LOG2R);
   int unsigned rows[][];
   int unsigned entries[];
   int unsigned last_group = (1 << (desc.c - LOG2R)) - 1;
