@@ -162,9 +162,12 @@ module rsy_dd_out_asm (
       end else begin : g_double
         // a burst read holds the bank for longer than one beat takes to fill
         reg spare_valid_q;
-        reg [DW-1:0] spare_data_q;
         reg [POS_W-1:0] spare_pos_q;
         reg spare_end_q;
+        reg write_slot_q;
+        reg read_slot_q;
+        reg [DW-1:0] slot0_data_q;
+        reg [DW-1:0] slot1_data_q;
 
         wire kept_head;
         wire [1:0] count;
@@ -181,27 +184,44 @@ module rsy_dd_out_asm (
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
             spare_valid_q <= 1'b0;
+            write_slot_q <= 1'b0;
+            read_slot_q <= 1'b0;
           end else begin
             spare_valid_q <= full_d[row];
+            write_slot_q <= !clear && (write_slot_q ^ complete);
+            read_slot_q <= !clear && (read_slot_q ^ hold_take[row]);
           end
+        end
+
+        // Beats stay in the slot they were written to and a read pointer picks
+        // the head, so the bank's late take reaches the pointer and the narrow
+        // fields rather than the enables of every beat register.
+        always @(posedge clk) begin
+          if (complete && !write_slot_q) begin
+            slot0_data_q <= beat_data;
+          end
+          if (complete && write_slot_q) begin
+            slot1_data_q <= beat_data;
+          end
+        end
+
+        always @(*) begin
+          hold_data[row*DW+:DW] = read_slot_q ? slot1_data_q : slot0_data_q;
         end
 
         always @(posedge clk) begin
           if (!kept_head) begin
             if (spare_valid_q) begin
-              hold_data[row*DW+:DW] <= spare_data_q;
               hold_pos[row*POS_W+:POS_W] <= spare_pos_q;
               hold_end[row] <= spare_end_q;
             end else if (complete) begin
-              hold_data[row*DW+:DW] <= beat_data;
               hold_pos[row*POS_W+:POS_W] <= pos;
               hold_end[row] <= beat_end;
             end
           end
           if (complete && (kept_head || spare_valid_q)) begin
-            spare_data_q <= beat_data;
-            spare_pos_q  <= pos;
-            spare_end_q  <= beat_end;
+            spare_pos_q <= pos;
+            spare_end_q <= beat_end;
           end
         end
       end
