@@ -425,7 +425,8 @@ nearest with ties to even:
 
 The result saturates to 65,535. Every output sample that saturates, and only
 those of rows and times that are written (t below T_out), is counted in the
-completion record and in ``SAT_SAMPLES``.
+completion record and in ``SAT_SAMPLES``. A sample is counted when the W beat
+that carries it is accepted, so a stopped job counts only the beats it wrote.
 
 Super-groups
 ------------
@@ -1006,6 +1007,10 @@ Network output
    * - ``tree_out_data``
      - R x 32
      - Row p: bits 15:0 time t (even), bits 31:16 time t+1
+   * - ``tree_out_sat``
+     - 2R
+     - Row p: bit 2p is set when the sample of time t saturated, bit 2p+1
+       for time t+1
 
 Kept pairs arrive in order: super-group 0 times 0, 2, .. T_out-2, then
 super-group 1, and so on. Row p of super-group q is output row ``q*R + p``.
@@ -1059,19 +1064,21 @@ Per-job figures and counter events
    * - Signal
      - Width
      - Meaning
-   * - ``tree_sat_count``
-     - 32
-     - Saturated samples of the running job so far (cleared at
-       ``job_start``)
-   * - ``tree_sat_inc``
-     - SAT_INC_W
-     - Saturated samples counted this cycle
    * - ``tree_wait_ring``, ``tree_wait_out``
      - 1, 1
      - Pulses for the ``WAIT_RING`` and ``WAIT_OUT`` counters
    * - ``out_wbeat``
      - 1
      - Pulse: a W beat of an output burst is accepted
+   * - ``out_sat_inc``
+     - SAT_INC_W
+     - Saturated samples of the beat that ``out_wbeat`` marks, zero when it
+       is low
+
+``rsy_dd_out`` adds ``out_sat_inc`` to the job's saturation count in the
+following cycle. The completion record's AW is offered at least three cycles
+after the job's last output beat is accepted, because it waits for that
+burst's B, so every written beat is in the count that the record samples.
 
 Registers and job control
 -------------------------

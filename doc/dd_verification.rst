@@ -262,7 +262,7 @@ Errors
        (Rounding and saturation)
      - ``stopped_saturation``
      - Record against the saturated samples in the bursts written, for a row
-       SLVERR, RANGE and an abort (a known failure)
+       SLVERR, RANGE and an abort
 
 Descriptor rules
 ----------------
@@ -461,11 +461,12 @@ RTL. Each bench's README describes its stand-ins and tests.
        frees, beats dropped after a stop
    * - ``rsy_dd_tree``
      - ``dv/dd/unit/tree/``
-     - Network outputs against the pass math, saturation counts, wait pulses
-       and slot frees
+     - Network outputs and their saturation flags against the pass math,
+       wait pulses and slot frees
    * - ``rsy_dd_out``
      - ``dv/dd/unit/out/``
-     - Every AW and W beat, the completion record, stops and write errors
+     - Every AW and W beat, the completion record and its saturation count
+       of the beats written, stops and write errors
    * - ``rsy_dd_regs``
      - ``dv/dd/unit/regs/``
      - Every access, PSLVERR, ``irq`` and the ``regs_*`` outputs against a
@@ -519,6 +520,3 @@ Known failures
      - An access whose setup phase falls in reset completes after the
        release on the address held in reset. A read of ``CONFIG`` returns
        ``ID``, and a write to ``IRQ_ENABLE`` returns PSLVERR and is lost
-   * - ``stopped_saturation``
-     - A job stopped by a row read error, RANGE or an abort counts the
-       saturations of samples it computed and never wrote

@@ -177,8 +177,7 @@ module rsy_dd_top (
   wire tree_out_valid;
   wire tree_out_keep;
   wire [RSY_DD_R*2*RSY_DD_SAMPLE_W-1:0] tree_out_data;
-  wire [RSY_DD_CNT_W-1:0] tree_sat_count;
-  wire [RSY_DD_SAT_INC_W-1:0] tree_sat_inc;
+  wire [RSY_DD_R*2-1:0] tree_out_sat;
   wire tree_wait_ring;
   wire tree_wait_out;
 
@@ -190,6 +189,7 @@ module rsy_dd_top (
   wire [1:0] out_done_resp;
   wire out_writes_idle;
   wire out_wbeat;
+  wire [RSY_DD_SAT_INC_W-1:0] out_sat_inc;
 
   rsy_reset_sync u_reset_sync (
     .clk       (clk),
@@ -223,7 +223,7 @@ module rsy_dd_top (
     .job_ev_read_error  (job_ev_read_error),
     .job_ev_write_error (job_ev_write_error),
     .job_active         (job_active),
-    .tree_sat_inc       (tree_sat_inc),
+    .tree_sat_inc       (out_sat_inc),
     .tree_wait_ring     (tree_wait_ring),
     .tree_wait_out      (tree_wait_out),
     .out_wbeat          (out_wbeat),
@@ -413,8 +413,7 @@ module rsy_dd_top (
     .tree_out_valid    (tree_out_valid),
     .tree_out_keep     (tree_out_keep),
     .tree_out_data     (tree_out_data),
-    .tree_sat_count    (tree_sat_count),
-    .tree_sat_inc      (tree_sat_inc),
+    .tree_out_sat      (tree_out_sat),
     .tree_wait_ring    (tree_wait_ring),
     .tree_wait_out     (tree_wait_out)
   );
@@ -452,7 +451,7 @@ module rsy_dd_top (
     .tree_out_valid  (tree_out_valid),
     .tree_out_keep   (tree_out_keep),
     .tree_out_data   (tree_out_data),
-    .tree_sat_count  (tree_sat_count),
+    .tree_out_sat    (tree_out_sat),
     .fetch_rows_idle (fetch_rows_idle),
     .out_tree_ready  (out_tree_ready),
     .out_write_error (out_write_error),
@@ -460,7 +459,8 @@ module rsy_dd_top (
     .out_done        (out_done),
     .out_done_resp   (out_done_resp),
     .out_writes_idle (out_writes_idle),
-    .out_wbeat       (out_wbeat)
+    .out_wbeat       (out_wbeat),
+    .out_sat_inc     (out_sat_inc)
   );
 
 endmodule

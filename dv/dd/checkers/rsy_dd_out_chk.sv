@@ -1,4 +1,6 @@
-module rsy_dd_out_chk (
+module rsy_dd_out_chk #(
+  parameter int SAT_W = 6
+) (
   input logic clk,
   input logic rst_n,
   input logic axi_awvalid,
@@ -18,6 +20,8 @@ module rsy_dd_out_chk (
   input logic rec_start,
   input logic release_valid,
   input logic out_wbeat,
+  input logic [SAT_W-1:0] release_sat,
+  input logic [SAT_W-1:0] out_sat_inc,
   input logic out_record_offer,
   input logic out_done,
   input logic [7:0] aw_beats_seen,
@@ -91,6 +95,20 @@ module rsy_dd_out_chk (
 
   a_wbeat :
   assert property (@(posedge clk) disable iff (!rst_n) out_wbeat == $past(release_valid));
+
+  // saturations travel with their W beat, at most one per sample
+  a_sat_inc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_sat_inc == ($past(release_valid) ? $past(release_sat) : '0));
+
+  a_sat_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    release_valid |-> int'(release_sat) <= RSY_DD_BEAT_S16);
+
+  // the record is sampled only once the last output beat's saturations are in the count
+  a_sat_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_record_offer |-> !out_wbeat && !release_valid);
 
   a_bready :
   assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> axi_bready);
@@ -255,7 +273,9 @@ module rsy_dd_out_sched_chk (
   assert property (@(posedge clk) disable iff (!rst_n) commit |-> !job_stop && !drop);
 endmodule
 
-bind rsy_dd_out rsy_dd_out_chk u_out_chk (
+bind rsy_dd_out rsy_dd_out_chk #(
+  .SAT_W(SAT_W)
+) u_out_chk (
   .clk             (clk),
   .rst_n           (rst_n),
   .axi_awvalid     (axi_awvalid),
@@ -275,6 +295,8 @@ bind rsy_dd_out rsy_dd_out_chk u_out_chk (
   .rec_start       (rec_start),
   .release_valid   (release_valid),
   .out_wbeat       (out_wbeat),
+  .release_sat     (release_sat),
+  .out_sat_inc     (out_sat_inc),
   .out_record_offer(out_record_offer),
   .out_done        (out_done),
   .aw_beats_seen   (axi_awlen + 8'd1),

@@ -1,8 +1,7 @@
 module rsy_dd_tree_chk #(
   parameter int R = 16,
   parameter int AW = 6,
-  parameter int BW = 3,
-  parameter int INC_W = 6
+  parameter int BW = 3
 ) (
   input logic clk,
   input logic rst_n,
@@ -22,7 +21,7 @@ module rsy_dd_tree_chk #(
   input logic tree_out_valid,
   input logic tree_out_keep,
   input logic [R*32-1:0] tree_out_data,
-  input logic [INC_W-1:0] tree_sat_inc,
+  input logic [2*R-1:0] tree_out_sat,
   input logic tree_wait_ring,
   input logic tree_wait_out,
   input logic [R-1:0] rows_ready,
@@ -37,8 +36,13 @@ module rsy_dd_tree_chk #(
   logic [7:0] filled_q[R];
   logic [7:0] free_slot_q[R];
   logic busy_job;
+  logic [2*R-1:0] full;
 
   assign busy_job = job_active && !job_invalid && !job_stop;
+
+  always_comb begin
+    for (int sample = 0; sample < 2 * R; sample++) full[sample] = &tree_out_data[sample*16+:16];
+  end
 
   // shadow of the filled bits and of the slot order
   always_ff @(posedge clk or negedge rst_n) begin
@@ -121,12 +125,13 @@ module rsy_dd_tree_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     tree_out_valid && !out_tree_ready && !job_start |=>
       !busy_job || job_start ||
-        (tree_out_valid && $stable(tree_out_data) && $stable(tree_out_keep)))
+        (tree_out_valid && $stable(tree_out_data) && $stable(tree_out_keep) &&
+          $stable(tree_out_sat)))
   else $error("network output changed while not taken");
 
   a_out_known :
   assert property (@(posedge clk) disable iff (!rst_n)
-    tree_out_valid |-> !$isunknown({tree_out_keep, tree_out_data}))
+    tree_out_valid |-> !$isunknown({tree_out_keep, tree_out_data, tree_out_sat}))
   else $error("network output holds unknown bits");
 
   // every advance has all rows ready and room in the output buffer
@@ -144,9 +149,11 @@ module rsy_dd_tree_chk #(
     push |-> obuf_count < 4'd8 || obuf_fetch)
   else $error("output buffer overflow");
 
-  a_sat_inc :
-  assert property (@(posedge clk) disable iff (!rst_n) tree_sat_inc <= INC_W'(2 * R))
-  else $error("saturation increment %0d above 2R", tree_sat_inc);
+  // a saturated position reads 65,535
+  a_sat_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tree_out_valid |-> (tree_out_sat & ~full) == '0)
+  else $error("saturation flag on a sample below 65,535");
 
   a_wait_out :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -160,10 +167,9 @@ module rsy_dd_tree_chk #(
 endmodule
 
 bind rsy_dd_tree rsy_dd_tree_chk #(
-  .R    (RSY_DD_R),
-  .AW   (RSY_DD_RING_AW),
-  .BW   (RSY_DD_BURST_W),
-  .INC_W(RSY_DD_SAT_INC_W)
+  .R (RSY_DD_R),
+  .AW(RSY_DD_RING_AW),
+  .BW(RSY_DD_BURST_W)
 ) u_tree_chk (
   .clk               (clk),
   .rst_n             (rst_n),
@@ -183,7 +189,7 @@ bind rsy_dd_tree rsy_dd_tree_chk #(
   .tree_out_valid    (tree_out_valid),
   .tree_out_keep     (tree_out_keep),
   .tree_out_data     (tree_out_data),
-  .tree_sat_inc      (tree_sat_inc),
+  .tree_out_sat      (tree_out_sat),
   .tree_wait_ring    (tree_wait_ring),
   .tree_wait_out     (tree_wait_out),
   .rows_ready        (rows_ready),

@@ -31,7 +31,7 @@ module rsy_dd_out (
   tree_out_valid,
   tree_out_keep,
   tree_out_data,
-  tree_sat_count,
+  tree_out_sat,
   fetch_rows_idle,
   out_tree_ready,
   out_write_error,
@@ -39,7 +39,8 @@ module rsy_dd_out (
   out_done,
   out_done_resp,
   out_writes_idle,
-  out_wbeat
+  out_wbeat,
+  out_sat_inc
 );
   `include "rsy_dd_params.vh"
 
@@ -50,6 +51,7 @@ module rsy_dd_out (
   localparam POS_W = RSY_DD_BURST_W + 1;
   localparam NB_W = RSY_DD_LEN_W - RSY_DD_LOG2_BEAT_S16;
   localparam CNT_W = 6;
+  localparam SAT_W = RSY_DD_SAT_INC_W;
 
   input wire clk;
   input wire rst_n;
@@ -83,7 +85,7 @@ module rsy_dd_out (
   input wire tree_out_valid;
   input wire tree_out_keep;
   input wire [R*2*RSY_DD_SAMPLE_W-1:0] tree_out_data;
-  input wire [RSY_DD_CNT_W-1:0] tree_sat_count;
+  input wire [R*2-1:0] tree_out_sat;
   input wire fetch_rows_idle;
   output wire out_tree_ready;
   output wire out_write_error;
@@ -92,6 +94,7 @@ module rsy_dd_out (
   output wire [1:0] out_done_resp;
   output wire out_writes_idle;
   output wire out_wbeat;
+  output wire [SAT_W-1:0] out_sat_inc;
 
   // set-up
   wire setup_valid;
@@ -106,6 +109,7 @@ module rsy_dd_out (
   wire [R*DW-1:0] hold_data;
   wire [R*POS_W-1:0] hold_pos;
   wire [R-1:0] hold_end;
+  wire [R*SAT_W-1:0] hold_sat;
   wire [R-1:0] hold_take;
   wire [R*CNT_W-1:0] burst_count;
   wire round_push;
@@ -129,9 +133,11 @@ module rsy_dd_out (
   wire [ROW_W-1:0] read_row;
   wire [POS_W-1:0] read_pos;
   wire [DW-1:0] read_data;
+  wire [SAT_W-1:0] read_sat;
   wire release_valid;
   wire [ROW_W-1:0] release_row;
   wire [POS_W-1:0] release_pos;
+  wire [SAT_W-1:0] release_sat;
 
   // completion record
   wire rec_start;
@@ -156,12 +162,14 @@ module rsy_dd_out (
     .tree_out_valid(tree_out_valid),
     .tree_out_keep (tree_out_keep),
     .tree_out_data (tree_out_data),
+    .tree_out_sat  (tree_out_sat),
     .out_tree_ready(out_tree_ready),
     .hold_take     (hold_take),
     .hold_valid    (hold_valid),
     .hold_data     (hold_data),
     .hold_pos      (hold_pos),
-    .hold_end      (hold_end)
+    .hold_end      (hold_end),
+    .hold_sat      (hold_sat)
   );
 
   rsy_dd_out_buf u_buf (
@@ -172,11 +180,13 @@ module rsy_dd_out (
     .hold_data    (hold_data),
     .hold_pos     (hold_pos),
     .hold_end     (hold_end),
+    .hold_sat     (hold_sat),
     .hold_take    (hold_take),
     .read         (read),
     .read_row     (read_row),
     .read_pos     (read_pos),
     .read_data    (read_data),
+    .read_sat     (read_sat),
     .release_valid(release_valid),
     .release_row  (release_row),
     .release_pos  (release_pos),
@@ -236,6 +246,7 @@ module rsy_dd_out (
     .read_row      (read_row),
     .read_pos      (read_pos),
     .read_data     (read_data),
+    .read_sat      (read_sat),
     .rec_push      (rec_push),
     .rec_data      (rec_data),
     .rec_last      (rec_last),
@@ -246,7 +257,8 @@ module rsy_dd_out (
     .axi_wlast     (axi_wlast),
     .release_valid (release_valid),
     .release_row   (release_row),
-    .release_pos   (release_pos)
+    .release_pos   (release_pos),
+    .release_sat   (release_sat)
   );
 
   rsy_dd_out_rec u_rec (
@@ -258,7 +270,6 @@ module rsy_dd_out (
     .job_stop        (job_stop),
     .job_status      (job_status),
     .job_tag         (job_tag),
-    .tree_sat_count  (tree_sat_count),
     .fetch_rows_idle (fetch_rows_idle),
     .all_issued      (all_issued),
     .rounds_empty    (rounds_empty),
@@ -266,6 +277,7 @@ module rsy_dd_out (
     .aw_pending      (aw_pending),
     .aw_busy         (aw_busy),
     .wbeat           (release_valid),
+    .wbeat_sat       (release_sat),
     .axi_bvalid      (axi_bvalid),
     .axi_bready      (axi_bready),
     .axi_bresp       (axi_bresp),
@@ -279,7 +291,8 @@ module rsy_dd_out (
     .out_done        (out_done),
     .out_done_resp   (out_done_resp),
     .out_writes_idle (out_writes_idle),
-    .out_wbeat       (out_wbeat)
+    .out_wbeat       (out_wbeat),
+    .out_sat_inc     (out_sat_inc)
   );
 
 endmodule

@@ -15,12 +15,14 @@ module rsy_dd_out_asm (
   tree_out_valid,
   tree_out_keep,
   tree_out_data,
+  tree_out_sat,
   out_tree_ready,
   hold_take,
   hold_valid,
   hold_data,
   hold_pos,
-  hold_end
+  hold_end,
+  hold_sat
 );
   `include "rsy_dd_params.vh"
 
@@ -36,6 +38,7 @@ module rsy_dd_out_asm (
   localparam [PAIR_W-1:0] LAST_PAIR = {PAIR_W{1'b1}};
   localparam NB_W = RSY_DD_LEN_W - RSY_DD_LOG2_BEAT_S16;
   localparam HOLDS = (2 * RSY_DD_BURST_BEATS + RSY_DD_BEAT_S16 - 1) / RSY_DD_BEAT_S16;
+  localparam SAT_W = RSY_DD_SAT_INC_W;
 
   input wire clk;
   input wire rst_n;
@@ -53,17 +56,20 @@ module rsy_dd_out_asm (
   input wire tree_out_valid;
   input wire tree_out_keep;
   input wire [R*PAIR_BITS-1:0] tree_out_data;
+  input wire [R*2-1:0] tree_out_sat;
   output reg out_tree_ready;
   input wire [R-1:0] hold_take;
   output reg [R-1:0] hold_valid;
   output reg [R*DW-1:0] hold_data;
   output reg [R*POS_W-1:0] hold_pos;
   output reg [R-1:0] hold_end;
+  output reg [R*SAT_W-1:0] hold_sat;
 
   reg [PAIR_W-1:0] fill_count_q;
   reg [NB_W-1:0] beats_left_q;
   reg [R*FILL_W-1:0] fill_q;
   reg [R*POS_W-1:0] row_pos_q;
+  reg [R*SAT_W-1:0] fill_sat_q;
 
   reg [PAIR_W-1:0] fill_count_d;
 
@@ -122,9 +128,21 @@ module rsy_dd_out_asm (
     for (row = 0; row < R; row = row + 1) begin : g_row
       wire [POS_W-1:0] pos;
       wire [PAIR_BITS-1:0] data;
+      wire [SAT_W-1:0] sat;
 
       assign pos  = row_pos_q[row*POS_W+:POS_W];
       assign data = tree_out_data[row*PAIR_BITS+:PAIR_BITS];
+
+      // saturated samples of the beat so far, this pair included
+      assign sat = ((fill_count_q == {PAIR_W{1'b0}}) ? {SAT_W{1'b0}} :
+          fill_sat_q[row*SAT_W+:SAT_W]) + {{(SAT_W - 1) {1'b0}}, tree_out_sat[row*2]} +
+          {{(SAT_W - 1) {1'b0}}, tree_out_sat[row*2+1]};
+
+      always @(posedge clk) begin
+        if (kept) begin
+          fill_sat_q[row*SAT_W+:SAT_W] <= sat;
+        end
+      end
 
       // buffer position of the beat being filled
       always @(posedge clk or negedge rst_n) begin
@@ -157,6 +175,7 @@ module rsy_dd_out_asm (
             hold_data[row*DW+:DW] <= {data, fill_q[row*FILL_W+:FILL_W]};
             hold_pos[row*POS_W+:POS_W] <= pos;
             hold_end[row] <= round_mask[row];
+            hold_sat[row*SAT_W+:SAT_W] <= sat;
           end
         end
       end else begin : g_double
@@ -165,6 +184,7 @@ module rsy_dd_out_asm (
         reg [DW-1:0] spare_data_q;
         reg [POS_W-1:0] spare_pos_q;
         reg spare_end_q;
+        reg [SAT_W-1:0] spare_sat_q;
 
         wire kept_head;
         wire [1:0] count;
@@ -192,16 +212,19 @@ module rsy_dd_out_asm (
               hold_data[row*DW+:DW] <= spare_data_q;
               hold_pos[row*POS_W+:POS_W] <= spare_pos_q;
               hold_end[row] <= spare_end_q;
+              hold_sat[row*SAT_W+:SAT_W] <= spare_sat_q;
             end else if (complete) begin
               hold_data[row*DW+:DW] <= beat_data;
               hold_pos[row*POS_W+:POS_W] <= pos;
               hold_end[row] <= beat_end;
+              hold_sat[row*SAT_W+:SAT_W] <= sat;
             end
           end
           if (complete && (kept_head || spare_valid_q)) begin
             spare_data_q <= beat_data;
             spare_pos_q  <= pos;
             spare_end_q  <= beat_end;
+            spare_sat_q  <= sat;
           end
         end
       end

@@ -5,11 +5,13 @@ module rsy_dd_out_bank (
   hold_valid,
   hold_data,
   hold_pos,
+  hold_sat,
   hold_take,
   read,
   read_row,
   read_pos,
   read_data,
+  read_sat,
   release_valid,
   release_row,
   release_pos
@@ -25,6 +27,7 @@ module rsy_dd_out_bank (
   localparam MACRO_DEPTH = 64;
   localparam MACRO_AW = 6;
   localparam COLUMNS = DW / MACRO_W;
+  localparam SAT_W = RSY_DD_SAT_INC_W;
 
   input wire clk;
   input wire rst_n;
@@ -32,11 +35,13 @@ module rsy_dd_out_bank (
   input wire [ROWS-1:0] hold_valid;
   input wire [ROWS*DW-1:0] hold_data;
   input wire [ROWS*POS_W-1:0] hold_pos;
+  input wire [ROWS*SAT_W-1:0] hold_sat;
   output reg [ROWS-1:0] hold_take;
   input wire read;
   input wire [SUB_W-1:0] read_row;
   input wire [POS_W-1:0] read_pos;
   output wire [DW-1:0] read_data;
+  output wire [SAT_W-1:0] read_sat;
   input wire release_valid;
   input wire [SUB_W-1:0] release_row;
   input wire [POS_W-1:0] release_pos;
@@ -51,6 +56,7 @@ module rsy_dd_out_bank (
   wire [MACRO_AW-1:0] addr;
   wire [DW-1:0] write_data;
   wire [POS_W-1:0] write_pos;
+  wire [SAT_W-1:0] write_sat;
 
   integer sub;
 
@@ -70,6 +76,7 @@ module rsy_dd_out_bank (
 
   assign write_pos = hold_pos[winner*POS_W+:POS_W];
   assign write_data = hold_data[winner*DW+:DW];
+  assign write_sat = hold_sat[winner*SAT_W+:SAT_W];
   assign enable = read || write;
   assign addr = read ? {read_row, read_pos} : {winner, write_pos};
 
@@ -115,5 +122,19 @@ module rsy_dd_out_bank (
       );
     end
   endgenerate
+
+  // saturated samples of each beat, addressed like the beat
+  rsy_ram_sp #(
+    .WIDTH(SAT_W),
+    .DEPTH(MACRO_DEPTH),
+    .AW   (MACRO_AW)
+  ) u_sat_ram (
+    .clk  (clk),
+    .en   (enable),
+    .we   (write),
+    .addr (addr),
+    .wdata(write_sat),
+    .rdata(read_sat)
+  );
 
 endmodule

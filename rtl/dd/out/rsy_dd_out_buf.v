@@ -6,11 +6,13 @@ module rsy_dd_out_buf (
   hold_data,
   hold_pos,
   hold_end,
+  hold_sat,
   hold_take,
   read,
   read_row,
   read_pos,
   read_data,
+  read_sat,
   release_valid,
   release_row,
   release_pos,
@@ -25,6 +27,7 @@ module rsy_dd_out_buf (
   localparam DW = RSY_DD_AXI_DW;
   localparam POS_W = RSY_DD_BURST_W + 1;
   localparam CNT_W = 6;
+  localparam SAT_W = RSY_DD_SAT_INC_W;
 
   input wire clk;
   input wire rst_n;
@@ -33,11 +36,13 @@ module rsy_dd_out_buf (
   input wire [R*DW-1:0] hold_data;
   input wire [R*POS_W-1:0] hold_pos;
   input wire [R-1:0] hold_end;
+  input wire [R*SAT_W-1:0] hold_sat;
   output wire [R-1:0] hold_take;
   input wire read;
   input wire [ROW_W-1:0] read_row;
   input wire [POS_W-1:0] read_pos;
   output wire [DW-1:0] read_data;
+  output wire [SAT_W-1:0] read_sat;
   input wire release_valid;
   input wire [ROW_W-1:0] release_row;
   input wire [POS_W-1:0] release_pos;
@@ -46,6 +51,7 @@ module rsy_dd_out_buf (
   reg [1:0] read_bank_q;
 
   wire [BANKS*DW-1:0] bank_data;
+  wire [BANKS*SAT_W-1:0] bank_sat;
 
   genvar bank;
   genvar sub;
@@ -55,6 +61,7 @@ module rsy_dd_out_buf (
       wire [ROWS-1:0] valid;
       wire [ROWS*DW-1:0] data;
       wire [ROWS*POS_W-1:0] pos;
+      wire [ROWS*SAT_W-1:0] sat;
       wire [ROWS-1:0] take;
 
       // rows p, p + 4, p + 8 .. share a bank
@@ -62,6 +69,7 @@ module rsy_dd_out_buf (
         assign valid[sub] = hold_valid[sub*BANKS+bank];
         assign data[sub*DW+:DW] = hold_data[(sub*BANKS+bank)*DW+:DW];
         assign pos[sub*POS_W+:POS_W] = hold_pos[(sub*BANKS+bank)*POS_W+:POS_W];
+        assign sat[sub*SAT_W+:SAT_W] = hold_sat[(sub*BANKS+bank)*SAT_W+:SAT_W];
         assign hold_take[sub*BANKS+bank] = take[sub];
       end
 
@@ -72,11 +80,13 @@ module rsy_dd_out_buf (
         .hold_valid   (valid),
         .hold_data    (data),
         .hold_pos     (pos),
+        .hold_sat     (sat),
         .hold_take    (take),
         .read         (read && (read_row[1:0] == bank)),
         .read_row     (read_row[ROW_W-1:2]),
         .read_pos     (read_pos),
         .read_data    (bank_data[bank*DW+:DW]),
+        .read_sat     (bank_sat[bank*SAT_W+:SAT_W]),
         .release_valid(release_valid && (release_row[1:0] == bank)),
         .release_row  (release_row[ROW_W-1:2]),
         .release_pos  (release_pos)
@@ -106,5 +116,6 @@ module rsy_dd_out_buf (
   end
 
   assign read_data = bank_data[read_bank_q*DW+:DW];
+  assign read_sat  = bank_sat[read_bank_q*SAT_W+:SAT_W];
 
 endmodule

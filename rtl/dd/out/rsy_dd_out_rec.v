@@ -7,7 +7,6 @@ module rsy_dd_out_rec (
   job_stop,
   job_status,
   job_tag,
-  tree_sat_count,
   fetch_rows_idle,
   all_issued,
   rounds_empty,
@@ -15,6 +14,7 @@ module rsy_dd_out_rec (
   aw_pending,
   aw_busy,
   wbeat,
+  wbeat_sat,
   axi_bvalid,
   axi_bready,
   axi_bresp,
@@ -28,7 +28,8 @@ module rsy_dd_out_rec (
   out_done,
   out_done_resp,
   out_writes_idle,
-  out_wbeat
+  out_wbeat,
+  out_sat_inc
 );
   `include "rsy_dd_params.vh"
 
@@ -39,6 +40,7 @@ module rsy_dd_out_rec (
   localparam [CW-1:0] OUTSTANDING = RSY_DD_WR_OUTSTANDING;
   localparam [1:0] RECORD_BEATS = RSY_DD_DESC_BEATS;
   localparam [WORD_W-1:0] BEAT_SAMPLES = RSY_DD_BEAT_S16;
+  localparam SAT_W = RSY_DD_SAT_INC_W;
 
   input wire clk;
   input wire rst_n;
@@ -48,7 +50,6 @@ module rsy_dd_out_rec (
   input wire job_stop;
   input wire [RSY_DD_STATUS_W-1:0] job_status;
   input wire [RSY_DD_JTAG_W-1:0] job_tag;
-  input wire [RSY_DD_CNT_W-1:0] tree_sat_count;
   input wire fetch_rows_idle;
   input wire all_issued;
   input wire rounds_empty;
@@ -56,6 +57,7 @@ module rsy_dd_out_rec (
   input wire aw_pending;
   input wire aw_busy;
   input wire wbeat;
+  input wire [SAT_W-1:0] wbeat_sat;
   input wire axi_bvalid;
   output reg axi_bready;
   input wire [1:0] axi_bresp;
@@ -70,6 +72,7 @@ module rsy_dd_out_rec (
   output reg [1:0] out_done_resp;
   output reg out_writes_idle;
   output reg out_wbeat;
+  output reg [SAT_W-1:0] out_sat_inc;
 
   reg [CW-1:0] outstanding_q;
   reg record_started_q;
@@ -77,6 +80,7 @@ module rsy_dd_out_rec (
   reg [1:0] push_left_q;
   reg [WORD_W-1:0] cycles_q;
   reg [WORD_W-1:0] samples_q;
+  reg [WORD_W-1:0] saturated_q;
   reg [WORD_W-1:0] word_status_q;
   reg [WORD_W-1:0] word_tag_q;
   reg [WORD_W-1:0] word_saturated_q;
@@ -126,6 +130,7 @@ module rsy_dd_out_rec (
       out_done_resp <= 2'b00;
       out_writes_idle <= 1'b1;
       out_wbeat <= 1'b0;
+      out_sat_inc <= {SAT_W{1'b0}};
     end else begin
       axi_bready <= 1'b1;
       outstanding_q <= outstanding_d;
@@ -137,6 +142,7 @@ module rsy_dd_out_rec (
       end
       out_writes_idle <= (outstanding_d == {CW{1'b0}}) && !record_busy_d && !aw_busy;
       out_wbeat <= wbeat;
+      out_sat_inc <= wbeat ? wbeat_sat : {SAT_W{1'b0}};
     end
   end
 
@@ -148,12 +154,14 @@ module rsy_dd_out_rec (
       push_left_q <= 2'd0;
       cycles_q <= {WORD_W{1'b0}};
       samples_q <= {WORD_W{1'b0}};
+      saturated_q <= {WORD_W{1'b0}};
     end else begin
       out_record_offer <= rec_start;
       if (job_start) begin
         record_started_q <= 1'b0;
         cycles_q <= {{(WORD_W - 1) {1'b0}}, 1'b1};
         samples_q <= {WORD_W{1'b0}};
+        saturated_q <= {WORD_W{1'b0}};
       end else begin
         if (rec_start) begin
           record_started_q <= 1'b1;
@@ -162,6 +170,7 @@ module rsy_dd_out_rec (
         if (wbeat) begin
           samples_q <= samples_q + BEAT_SAMPLES;
         end
+        saturated_q <= saturated_q + {{(WORD_W - SAT_W) {1'b0}}, out_sat_inc};
       end
       if (out_record_offer) begin
         push_left_q <= RECORD_BEATS;
@@ -176,7 +185,7 @@ module rsy_dd_out_rec (
     if (out_record_offer) begin
       word_status_q <= {1'b1, {(WORD_W - 1 - RSY_DD_STATUS_W) {1'b0}}, job_status};
       word_tag_q <= job_tag;
-      word_saturated_q <= tree_sat_count;
+      word_saturated_q <= saturated_q;
       word_cycles_q <= cycles_q;
       word_samples_q <= samples_q;
     end

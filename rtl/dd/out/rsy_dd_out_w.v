@@ -11,6 +11,7 @@ module rsy_dd_out_w (
   read_row,
   read_pos,
   read_data,
+  read_sat,
   rec_push,
   rec_data,
   rec_last,
@@ -21,7 +22,8 @@ module rsy_dd_out_w (
   axi_wlast,
   release_valid,
   release_row,
-  release_pos
+  release_pos,
+  release_sat
 );
   `include "rsy_dd_params.vh"
 
@@ -34,7 +36,8 @@ module rsy_dd_out_w (
   localparam CMD_DEPTH = 8;
   localparam CMD_AW = 3;
   localparam [CMD_AW:0] CMD_ALMOST = CMD_DEPTH - 1;
-  localparam BEAT_W = DW + 2 + ROW_W + POS_W;
+  localparam SAT_W = RSY_DD_SAT_INC_W;
+  localparam BEAT_W = DW + 2 + SAT_W + ROW_W + POS_W;
   localparam BEAT_DEPTH = 4;
   localparam BEAT_AW = 2;
   localparam [BEAT_AW:0] BEAT_ALMOST = BEAT_DEPTH - 1;
@@ -51,6 +54,7 @@ module rsy_dd_out_w (
   output wire [ROW_W-1:0] read_row;
   output wire [POS_W-1:0] read_pos;
   input wire [DW-1:0] read_data;
+  input wire [SAT_W-1:0] read_sat;
   input wire rec_push;
   input wire [DW-1:0] rec_data;
   input wire rec_last;
@@ -62,6 +66,7 @@ module rsy_dd_out_w (
   output wire release_valid;
   output wire [ROW_W-1:0] release_row;
   output wire [POS_W-1:0] release_pos;
+  output wire [SAT_W-1:0] release_sat;
 
   reg [BW-1:0] beat_q;
   reg inflight_q;
@@ -137,8 +142,8 @@ module rsy_dd_out_w (
 
   // the completion record only follows the last output beat, so the two never meet
   assign beat_push = inflight_q || rec_push;
-  assign beat_in = rec_push ? {1'b1, rec_last, {(ROW_W + POS_W) {1'b0}}, rec_data} :
-      {1'b0, inflight_last_q, inflight_row_q, inflight_pos_q, read_data};
+  assign beat_in = rec_push ? {1'b1, rec_last, {(SAT_W + ROW_W + POS_W) {1'b0}}, rec_data} :
+      {1'b0, inflight_last_q, read_sat, inflight_row_q, inflight_pos_q, read_data};
 
   rsy_fifo #(
     .WIDTH(BEAT_W),
@@ -166,5 +171,6 @@ module rsy_dd_out_w (
   assign release_valid = accept && !beat_record;
   assign release_row = beat_out[DW+POS_W+:ROW_W];
   assign release_pos = beat_out[DW+:POS_W];
+  assign release_sat = beat_out[DW+POS_W+ROW_W+:SAT_W];
 
 endmodule

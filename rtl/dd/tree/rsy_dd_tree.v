@@ -25,8 +25,7 @@ module rsy_dd_tree (
   tree_out_valid,
   tree_out_keep,
   tree_out_data,
-  tree_sat_count,
-  tree_sat_inc,
+  tree_out_sat,
   tree_wait_ring,
   tree_wait_out
 );
@@ -70,8 +69,7 @@ module rsy_dd_tree (
   output wire tree_out_valid;
   output wire tree_out_keep;
   output wire [N*XW-1:0] tree_out_data;
-  output wire [RSY_DD_CNT_W-1:0] tree_sat_count;
-  output wire [RSY_DD_SAT_INC_W-1:0] tree_sat_inc;
+  output wire [N-1:0] tree_out_sat;
   output wire tree_wait_ring;
   output wire tree_wait_out;
 
@@ -107,7 +105,6 @@ module rsy_dd_tree (
     .job_shift     (job_shift),
     .rows_ready    (rows_ready),
     .net_valid     (net_valid),
-    .net_sat       (net_sat),
     .out_pop       (out_pop),
     .out_stall     (tree_out_valid && !out_tree_ready),
     .run           (run),
@@ -121,8 +118,6 @@ module rsy_dd_tree (
     .feed_valid    (feed_valid),
     .push          (push),
     .push_keep     (push_keep),
-    .tree_sat_count(tree_sat_count),
-    .tree_sat_inc  (tree_sat_inc),
     .tree_wait_ring(tree_wait_ring),
     .tree_wait_out (tree_wait_out)
   );
@@ -209,10 +204,12 @@ module rsy_dd_tree (
     .push     (push),
     .push_keep(push_keep),
     .push_data(net_data),
+    .push_sat (net_sat),
     .out_ready(out_tree_ready),
     .out_valid(tree_out_valid),
     .out_keep (tree_out_keep),
     .out_data (tree_out_data),
+    .out_sat  (tree_out_sat),
     .pop      (out_pop)
   );
 

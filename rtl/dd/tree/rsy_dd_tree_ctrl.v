@@ -12,7 +12,6 @@ module rsy_dd_tree_ctrl (
   job_shift,
   rows_ready,
   net_valid,
-  net_sat,
   out_pop,
   out_stall,
   run,
@@ -26,20 +25,16 @@ module rsy_dd_tree_ctrl (
   feed_valid,
   push,
   push_keep,
-  tree_sat_count,
-  tree_sat_inc,
   tree_wait_ring,
   tree_wait_out
 );
   `include "rsy_dd_params.vh"
 
   localparam R = RSY_DD_R;
-  localparam N = 2 * RSY_DD_R;
   localparam LENW = RSY_DD_LEN_W;
   localparam KW = RSY_DD_K_W;
   localparam HW = RSY_DD_SHIFT_W;
   localparam GW = RSY_DD_C_LOG2_MAX - RSY_DD_LOG2R;
-  localparam IW = RSY_DD_SAT_INC_W;
 
   // The step stages delay the stream by R/2 pairs in all, so the first R/2
   // pairs out of the network belong to no position and R/2 zero pairs are
@@ -64,7 +59,6 @@ module rsy_dd_tree_ctrl (
   input wire [HW-1:0] job_shift;
   input wire [R-1:0] rows_ready;
   input wire net_valid;
-  input wire [N-1:0] net_sat;
   input wire out_pop;
   input wire out_stall;
   output wire run;
@@ -78,8 +72,6 @@ module rsy_dd_tree_ctrl (
   output reg feed_valid;
   output wire push;
   output wire push_keep;
-  output reg [RSY_DD_CNT_W-1:0] tree_sat_count;
-  output reg [IW-1:0] tree_sat_inc;
   output reg tree_wait_ring;
   output reg tree_wait_out;
 
@@ -104,7 +96,6 @@ module rsy_dd_tree_ctrl (
   // push side
   reg [LAGW:0] skip_left_q;
   reg [LENW-1:0] push_pair_q;
-  reg [N-1:0] sat_q;
 
   wire [4:0] span;
   wire [LENW-1:0] beat_samples;
@@ -114,7 +105,6 @@ module rsy_dd_tree_ctrl (
   wire all_ready;
   wire bubble;
   wire counted;
-  wire [IW-1:0] sat_sum;
 
   // the job inputs are registered before they gate the readers and the network
   assign run = run_q && !job_stop && !job_start;
@@ -246,25 +236,6 @@ module rsy_dd_tree_ctrl (
     end
   end
 
-  // saturation count of kept positions
-  assign sat_sum = popcount(sat_q);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sat_q <= {N{1'b0}};
-      tree_sat_inc <= {IW{1'b0}};
-      tree_sat_count <= {RSY_DD_CNT_W{1'b0}};
-    end else if (job_start) begin
-      sat_q <= {N{1'b0}};
-      tree_sat_inc <= {IW{1'b0}};
-      tree_sat_count <= {RSY_DD_CNT_W{1'b0}};
-    end else begin
-      sat_q <= (push && push_keep && !job_stop) ? net_sat : {N{1'b0}};
-      tree_sat_inc <= sat_sum;
-      tree_sat_count <= tree_sat_count + {{(RSY_DD_CNT_W - IW) {1'b0}}, tree_sat_inc};
-    end
-  end
-
   // wait events
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -275,16 +246,5 @@ module rsy_dd_tree_ctrl (
       tree_wait_out <= out_stall && job_active && !job_stop;
     end
   end
-
-  function [IW-1:0] popcount;
-    input [N-1:0] flags;
-    integer sample;
-    begin
-      popcount = {IW{1'b0}};
-      for (sample = 0; sample < N; sample = sample + 1) begin
-        popcount = popcount + {{(IW - 1) {1'b0}}, flags[sample]};
-      end
-    end
-  endfunction
 
 endmodule

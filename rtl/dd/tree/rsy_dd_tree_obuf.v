@@ -6,15 +6,18 @@ module rsy_dd_tree_obuf (
   push,
   push_keep,
   push_data,
+  push_sat,
   out_ready,
   out_valid,
   out_keep,
   out_data,
+  out_sat,
   pop
 );
   `include "rsy_dd_params.vh"
 
-  localparam WIDTH = RSY_DD_R * 2 * RSY_DD_SAMPLE_W;
+  localparam N = 2 * RSY_DD_R;
+  localparam WIDTH = N * RSY_DD_SAMPLE_W;
   localparam DEPTH = 8;
   localparam AW = 3;
 
@@ -25,10 +28,12 @@ module rsy_dd_tree_obuf (
   input wire push;
   input wire push_keep;
   input wire [WIDTH-1:0] push_data;
+  input wire [N-1:0] push_sat;
   input wire out_ready;
   output wire out_valid;
   output reg out_keep;
   output wire [WIDTH-1:0] out_data;
+  output wire [N-1:0] out_sat;
   output wire pop;
 
   reg [AW:0] write_q;
@@ -91,6 +96,21 @@ module rsy_dd_tree_obuf (
     .re   (fetch),
     .raddr(read_q[AW-1:0]),
     .rdata(out_data)
+  );
+
+  // saturation flags beside the samples
+  rsy_ram_rf #(
+    .WIDTH(N),
+    .DEPTH(DEPTH),
+    .AW   (AW)
+  ) u_sat_ram (
+    .clk  (clk),
+    .we   (push),
+    .waddr(write_q[AW-1:0]),
+    .wdata(push_sat),
+    .re   (fetch),
+    .raddr(read_q[AW-1:0]),
+    .rdata(out_sat)
   );
 
 endmodule

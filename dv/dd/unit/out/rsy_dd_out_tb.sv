@@ -57,6 +57,7 @@ module rsy_dd_out_tb;
   int latency_max;
   bit idle_random;
   bit tree_halts_on_stop;
+  int sat_pct;
   bit trace;
 
   logic axi_awvalid;
@@ -90,7 +91,7 @@ module rsy_dd_out_tb;
   logic tree_out_valid;
   logic tree_out_keep;
   logic [R*2*RSY_DD_SAMPLE_W-1:0] tree_out_data;
-  logic [RSY_DD_CNT_W-1:0] tree_sat_count;
+  logic [2*R-1:0] tree_out_sat;
   logic fetch_rows_idle;
   logic out_tree_ready;
   logic out_write_error;
@@ -99,6 +100,7 @@ module rsy_dd_out_tb;
   logic [1:0] out_done_resp;
   logic out_writes_idle;
   logic out_wbeat;
+  logic [RSY_DD_SAT_INC_W-1:0] out_sat_inc;
 
   // state of the running job, kept by the memory model and monitors
   job_t job;
@@ -120,6 +122,8 @@ module rsy_dd_out_tb;
   int output_bursts;
   longint output_beats;
   longint wbeat_pulses;
+  longint written_sat;
+  longint sat_inc_sum;
   int outstanding;
   int write_errors;
   int error_pulses;
@@ -164,7 +168,7 @@ module rsy_dd_out_tb;
     .tree_out_valid  (tree_out_valid),
     .tree_out_keep   (tree_out_keep),
     .tree_out_data   (tree_out_data),
-    .tree_sat_count  (tree_sat_count),
+    .tree_out_sat    (tree_out_sat),
     .fetch_rows_idle (fetch_rows_idle),
     .out_tree_ready  (out_tree_ready),
     .out_write_error (out_write_error),
@@ -172,14 +176,26 @@ module rsy_dd_out_tb;
     .out_done        (out_done),
     .out_done_resp   (out_done_resp),
     .out_writes_idle (out_writes_idle),
-    .out_wbeat       (out_wbeat)
+    .out_wbeat       (out_wbeat),
+    .out_sat_inc     (out_sat_inc)
   );
 
+  function automatic logic [31:0] mix(int id, longint row, longint t);
+    logic [31:0] value;
+    value = 32'(row) * 32'h9e3779b1 ^ 32'(t) * 32'h85ebca6b ^ 32'(id) * 32'hc2b2ae35;
+    return value ^ (value >> 15);
+  endfunction
+
+  // a saturated sample reads 65,535, and an unsaturated one may too
+  function automatic bit saturated(int id, longint row, longint t);
+    logic [31:0] value = mix(id + 7919, row, t);
+    return int'(value[31:20]) * 100 < sat_pct * 4096;
+  endfunction
+
   function automatic logic [15:0] sample (int id, longint row, longint t);
-    logic [31:0] mix;
-    mix = 32'(row) * 32'h9e3779b1 ^ 32'(t) * 32'h85ebca6b ^ 32'(id) * 32'hc2b2ae35;
-    mix = mix ^ (mix >> 15);
-    return mix[15:0] ^ mix[31:16];
+    logic [31:0] value = mix(id, row, t);
+    if (saturated(id, row, t) || value[7:0] == 8'd0) return 16'hffff;
+    return value[15:0] ^ value[31:16];
   endfunction
 
   function automatic int rows_of(job_t j);
@@ -191,12 +207,13 @@ module rsy_dd_out_tb;
     $error("%0d: %s", cycle, message);
   endtask
 
-  // beat of output row data expected at a byte address
-  function automatic bit expected_beat(longint addr, output logic [DW-1:0] data);
+  // beat of output row data expected at a byte address, and its saturated samples
+  function automatic bit expected_beat(longint addr, output logic [DW-1:0] data, output int sat);
     longint offset;
     longint row;
     longint row_offset;
     data = '0;
+    sat = 0;
     if (addr < job.base) return 0;
     offset = addr - job.base;
     row = offset / job.pitch;
@@ -204,6 +221,7 @@ module rsy_dd_out_tb;
     if (row >= rows_of(job) || row_offset + BEAT_BYTES > 2 * job.tout) return 0;
     for (int i = 0; i < S; i++) begin
       data[16*i+:16] = sample (job.id, row, row_offset / 2 + i);
+      sat += saturated(job.id, row, row_offset / 2 + i);
     end
     return 1;
   endfunction
@@ -245,7 +263,7 @@ module rsy_dd_out_tb;
           record_expected = '0;
           record_expected[31:0] = {1'b1, 28'd0, job_status};
           record_expected[63:32] = job.tag;
-          record_expected[95:64] = tree_sat_count;
+          record_expected[95:64] = 32'(written_sat);
           record_expected[127:96] = 32'(cycle - start_cycle);
           record_expected[159:128] = 32'(output_beats * S);
         end else begin
@@ -279,6 +297,7 @@ module rsy_dd_out_tb;
         automatic longint addr = bursts[w_index].addr + w_beat * BEAT_BYTES;
         automatic bit last = (w_beat == bursts[w_index].len - 1);
         logic [DW-1:0] data;
+        int sat;
         if (axi_wlast != last) fail("WLAST");
         if (axi_wstrb != '1) fail("strobes");
         if (bursts[w_index].record) begin
@@ -287,8 +306,10 @@ module rsy_dd_out_tb;
                            record_expected[w_beat*DW+:DW]));
         end else begin
           output_beats++;
-          if (!expected_beat(addr, data)) fail($sformatf("write outside the rows at %h", addr));
+          if (!expected_beat(addr, data, sat))
+            fail($sformatf("write outside the rows at %h", addr));
           else if (axi_wdata != data) fail($sformatf("data at %h", addr));
+          written_sat += sat;
           if (written.exists(addr)) fail($sformatf("beat at %h written twice", addr));
           written[addr] = 1;
         end
@@ -324,6 +345,8 @@ module rsy_dd_out_tb;
       end
 
       if (out_wbeat) wbeat_pulses++;
+      else if (out_sat_inc != 0) fail("out_sat_inc without out_wbeat");
+      sat_inc_sum += out_sat_inc;
       if (out_write_error) error_pulses++;
       if (tree_out_valid && !out_tree_ready) tree_stalls++;
       stop_prev = job_stop;
@@ -365,17 +388,17 @@ module rsy_dd_out_tb;
         job_status <= RSY_DD_ST_ABORTED;
         stop_cycle = cycle;
       end
-      if ($urandom_range(3) == 0) tree_sat_count <= tree_sat_count + $urandom_range(5);
       if (idle_random) fetch_rows_idle <= tree_done ? ($urandom_range(9) == 0) : $urandom_range(1);
       else fetch_rows_idle <= 1'b1;
     end
   end
 
-  task automatic offer(bit keep, logic [R*32-1:0] data);
+  task automatic offer(bit keep, logic [R*32-1:0] data, logic [2*R-1:0] sat);
     longint limit;
     tree_out_valid <= 1'b1;
     tree_out_keep  <= keep;
     tree_out_data  <= data;
+    tree_out_sat   <= sat;
     limit = cycle + WATCHDOG;
     do @(posedge clk); while (!out_tree_ready && cycle < limit);
     if (!out_tree_ready) begin
@@ -390,18 +413,22 @@ module rsy_dd_out_tb;
   // network output: super-groups in order, dropped pairs in between
   task automatic drive_tree();
     logic [R*32-1:0] data;
+    logic [2*R-1:0] sat;
     for (int group = 0; group < rows_of(job) / R; group++) begin
       for (int t = 0; t < job.tout; t += 2) begin
         if (tree_stuck || job_stop && tree_halts_on_stop) return;
-        while ($urandom_range(99) < drop_pct) offer(0, {R{$urandom()}});
+        while ($urandom_range(99) < drop_pct) offer(0, {R{$urandom()}}, (2 * R)'($urandom()));
         for (int p = 0; p < R; p++) begin
           data[p*32+:32] = {
             sample(job.id, group * R + p, t + 1), sample(job.id, group * R + p, t)
           };
+          sat[2*p+:2] = {
+            saturated(job.id, group * R + p, t + 1), saturated(job.id, group * R + p, t)
+          };
         end
-        offer(1, data);
+        offer(1, data, sat);
       end
-      for (int i = 0; i < (1 << (LOG2R - 1)); i++) offer(0, {R{$urandom()}});
+      for (int i = 0; i < (1 << (LOG2R - 1)); i++) offer(0, {R{$urandom()}}, (2 * R)'($urandom()));
     end
   endtask
 
@@ -416,6 +443,8 @@ module rsy_dd_out_tb;
     output_bursts = 0;
     output_beats = 0;
     wbeat_pulses = 0;
+    written_sat = 0;
+    sat_inc_sum = 0;
     write_errors = 0;
     error_pulses = 0;
     done_seen = 0;
@@ -438,7 +467,6 @@ module rsy_dd_out_tb;
     job_c <= 4'(next.c);
     job_tag <= next.tag;
     job_desc_addr <= RSY_DD_AXI_AW'(next.desc);
-    tree_sat_count <= '0;
     @(posedge clk);
     job_start <= 1'b0;
     repeat ($urandom_range(40, 20)) @(posedge clk);
@@ -454,13 +482,17 @@ module rsy_dd_out_tb;
 
     if (done_resp != (next.record_error ? 2 : 0)) fail("out_done_resp");
     if (wbeat_pulses != output_beats) fail("out_wbeat count");
+    if (sat_inc_sum != written_sat)
+      fail($sformatf("out_sat_inc adds up to %0d for %0d saturations written", sat_inc_sum,
+                     written_sat));
     if (error_pulses != write_errors) fail("out_write_error count");
     if (w_index != bursts.size()) fail("W beats missing");
     if (next.invalid && (record_expected[127:96] > 40)) fail("invalid job took over 40 cycles");
     if (!next.invalid && !job_stop && written.num() != rows_of(next) * next.tout / S)
       fail($sformatf("%0d beats written of %0d", written.num(), rows_of(next) * next.tout / S));
-    $display("job %0d: C %0d T_out %0d pitch %0d, %0d bursts, %0d beats, %0s, record at %0d cycles",
-             next.id, rows_of(next), next.tout, next.pitch, output_bursts, output_beats,
+    $display("%s, %0d saturated, %0s, record at %0d cycles", $sformatf(
+             "job %0d: C %0d T_out %0d pitch %0d, %0d bursts, %0d beats", next.id, rows_of(next),
+             next.tout, next.pitch, output_bursts, output_beats), record_expected[95:64],
              job_stop ? "stopped" : "complete", record_expected[127:96]);
   endtask
 
@@ -505,6 +537,7 @@ module rsy_dd_out_tb;
     latency_max = 60;
     idle_random = 0;
     tree_halts_on_stop = 0;
+    sat_pct = 25;
     jobs = 4;
     case (test)
       "stall": begin
@@ -522,7 +555,8 @@ module rsy_dd_out_tb;
         latency_min = 200;
         latency_max = 450;
       end
-      "idle":  idle_random = 1;
+      "idle": idle_random = 1;
+      "stop_saturation": sat_pct = 100;
       default: ;
     endcase
 
@@ -543,7 +577,7 @@ module rsy_dd_out_tb;
     tree_out_valid = 1'b0;
     tree_out_keep = 1'b0;
     tree_out_data = '0;
-    tree_sat_count = '0;
+    tree_out_sat = '0;
     fetch_rows_idle = 1'b1;
     axi_bid = '0;
     repeat (5) @(posedge clk);
@@ -589,6 +623,18 @@ module rsy_dd_out_tb;
           run_job(j);
         end
         run_job(random_job(9));
+      end
+      "stop_saturation": begin
+        // every sample saturated, stopped by an abort or by an early write error
+        latency_min = 40;
+        latency_max = 80;
+        for (int i = 0; i < jobs; i++) begin
+          j = make_job(i + 1, LOG2R + 2, 32 * S, $urandom_range(3), i[0]);
+          if (i[1]) j.stop_after = $urandom_range(1500, 300);
+          else j.error_burst = $urandom_range(8);
+          run_job(j);
+        end
+        run_job(make_job(9, LOG2R + 1, 8 * S, 0, 1));
       end
       "rate", "rate_stagger": begin
         j = make_job(1, 8, 4096, test == "rate" ? 0 : 1, test == "rate");

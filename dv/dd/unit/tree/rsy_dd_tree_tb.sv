@@ -11,7 +11,6 @@ module rsy_dd_tree_tb;
   localparam int S = RSY_DD_BEAT_S16;
   localparam int WORDS = RSY_DD_RING_WORDS;
   localparam int SLOTS = RSY_DD_RING_SLOTS;
-  localparam int INC_W = RSY_DD_SAT_INC_W;
   localparam int LAG = R / 2;
   localparam int MAX_CYCLES = 400000;
 
@@ -55,8 +54,7 @@ module rsy_dd_tree_tb;
   logic tree_out_valid;
   logic tree_out_keep;
   logic [R*32-1:0] tree_out_data;
-  logic [RSY_DD_CNT_W-1:0] tree_sat_count;
-  logic [INC_W-1:0] tree_sat_inc;
+  logic [2*R-1:0] tree_out_sat;
   logic tree_wait_ring;
   logic tree_wait_out;
 
@@ -88,6 +86,7 @@ module rsy_dd_tree_tb;
   int start_lane[];
   int start_slot[];
   int expected[];
+  bit expected_flag[];
   int expected_sat;
   int delays[R][R];
   longint job_begin;
@@ -150,8 +149,7 @@ module rsy_dd_tree_tb;
     .tree_out_valid    (tree_out_valid),
     .tree_out_keep     (tree_out_keep),
     .tree_out_data     (tree_out_data),
-    .tree_sat_count    (tree_sat_count),
-    .tree_sat_inc      (tree_sat_inc),
+    .tree_out_sat      (tree_out_sat),
     .tree_wait_ring    (tree_wait_ring),
     .tree_wait_out     (tree_wait_out)
   );
@@ -263,6 +261,7 @@ module rsy_dd_tree_tb;
       start_lane[stream] = chance(edge_pct) ? cfg_lanes - 1 - rnd(2) : rnd(cfg_lanes);
     end
     expected = new[streams * tout];
+    expected_flag = new[streams * tout];
     expected_sat = 0;
     for (int i = 0; i < (1 << k); i++) begin
       for (int e = 0; e < (1 << k); e++) delays[i][e] = delay(k, i, e);
@@ -278,6 +277,7 @@ module rsy_dd_tree_tb;
             sum += samples[(q*R+base+i)*cfg_window+t+delays[i][e]];
           end
           expected[(q*R+p)*tout+t] = round_shift(sum, shift, sat);
+          expected_flag[(q*R+p)*tout+t] = sat;
           expected_sat += sat;
         end
       end
@@ -499,6 +499,15 @@ module rsy_dd_tree_tb;
       for (int half = 0; half < 2; half++) begin
         int want = expected[(q*R+p)*cfg_tout+2*n+half];
         int seen = int'(tree_out_data[p*32+half*16+:16]);
+        bit flag = expected_flag[(q*R+p)*cfg_tout+2*n+half];
+        sat_seen += tree_out_sat[2*p+half];
+        if (tree_out_sat[2*p+half] !== flag) begin
+          if (errors < 20) begin
+            $error("super-group %0d row %0d time %0d: saturation flag %0b, expected %0b", q, p,
+                   2 * n + half, tree_out_sat[2*p+half], flag);
+          end
+          errors++;
+        end
         if (seen != want) begin
           if (errors < 20) begin
             $error("super-group %0d row %0d time %0d: %0d, expected %0d (k %0d narrow %0b shift %0d)",
@@ -517,7 +526,6 @@ module rsy_dd_tree_tb;
     rtn_fill_valid <= 1'b0;
     refuse <= '0;
     if (rst_n && model_on && !job_start) begin
-      sat_seen += tree_sat_inc;
       wait_out_held += (tree_out_valid && !out_tree_ready);
       wait_out_seen += tree_wait_out;
       wait_ring_seen += tree_wait_ring;
@@ -594,9 +602,9 @@ module rsy_dd_tree_tb;
       $error("job k %0d: %0d kept pairs, expected %0d", k, kept, groups * tout / 2);
       errors++;
     end
-    if (tree_sat_count != expected_sat || sat_seen != expected_sat) begin
-      $error("job k %0d: saturation count %0d, increments %0d, expected %0d", k, tree_sat_count,
-             sat_seen, expected_sat);
+    if (sat_seen != expected_sat) begin
+      $error("job k %0d: %0d saturation flags on kept positions, expected %0d", k, sat_seen,
+             expected_sat);
       errors++;
     end
     if (wait_out_seen != wait_out_held) begin
@@ -647,7 +655,7 @@ module rsy_dd_tree_tb;
     start_job(1'b1);
     for (int wait_cycle = 0; wait_cycle < 80; wait_cycle++) begin
       @(posedge clk);
-      if (tree_out_valid || tree_ring_read != '0 || tree_wait_ring || tree_sat_count != 0) begin
+      if (tree_out_valid || tree_ring_read != '0 || tree_wait_ring) begin
         $error("invalid job moved the network");
         errors++;
         break;
