@@ -561,8 +561,12 @@ descriptors again from index 0 and setting ENABLE.
 Registers
 =========
 
-Every register is 32 bits wide. Every APB access has exactly one wait state:
-``apb_pready`` is high in the second cycle of the access phase. An access to an
+Every register is 32 bits wide. Every APB access has one wait state:
+``apb_pready`` is high in the second cycle of the access phase. An access that
+is still open when the synchronized reset is released, because its setup phase
+or part of its access phase fell in reset, is decoded from the held APB inputs
+and has two wait states, with ``apb_pready`` high in the third cycle after the
+release. An access to an
 address that is not in the table, a write to a read-only register, a write to
 ``DESC_BASE_LO``, ``DESC_BASE_HI`` or ``DESC_SIZE`` while the engine is not
 idle, and a ``DESC_SIZE`` value out of range complete with PSLVERR, read as 0

@@ -41,10 +41,14 @@ module rsy_dd_regs_chk #(
   a_irq_reset :
   assert property (@(posedge clk) first_edge_done && !rst_n |-> !irq);
 
-  // exactly one wait state
+  // one wait state, two for an access already open when reset is released
   a_one_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
-    apb_psel && apb_penable && !apb_pready |=> apb_pready);
+    apb_psel && apb_penable && $past(apb_psel && !apb_penable && rst_n) |=> apb_pready);
+
+  a_two_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    apb_psel && apb_penable && !$past(rst_n) |=> !apb_pready ##1 apb_pready);
 
   a_ready_in_access :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -641,6 +641,67 @@ module rsy_dd_regs_tb;
     check_counters();
   endtask
 
+  // an access open across the release of reset, either set up in reset or cut by it, is
+  // decoded from the port and answered in the third cycle of its access phase
+  task automatic across_reset(bit write, logic [15:0] addr, logic [31:0] data, bit setup_in_reset,
+                              int hold);
+    bit expected_error;
+    logic [31:0] expected;
+    events_off();
+    idle(1);
+    if (setup_in_reset) rst_n = 0;
+    apb_psel = 1;
+    apb_penable = 0;
+    apb_pwrite = write;
+    apb_paddr = addr;
+    apb_pwdata = data;
+    @(negedge clk);
+    apb_penable = 1;
+    rst_n = 0;
+    repeat (hold) begin
+      @(negedge clk);
+      if (apb_pready !== 1'b0) fail("pready in reset");
+    end
+    model_reset();
+    rst_n = 1;
+    expected_error = expect_error(write, addr, data);
+    expected = (write || expected_error) ? 32'd0 : expect_value(addr);
+    @(negedge clk);
+    if (apb_pready !== 1'b0) fail($sformatf("pready in the first cycle after release at 0x%03h", addr));
+    @(negedge clk);
+    if (apb_pready !== 1'b1)
+      fail($sformatf("no pready in the third access cycle at 0x%03h after release", addr));
+    accesses++;
+    if (apb_pslverr !== expected_error)
+      fail($sformatf("%s 0x%03h across reset: pslverr %0d, expected %0d", write ? "write" : "read",
+                     addr, apb_pslverr, expected_error));
+    if (!write && apb_prdata !== expected)
+      fail($sformatf("read 0x%03h across reset: 0x%08h, expected 0x%08h", addr, apb_prdata,
+                     expected));
+    if (write && apb_prdata !== 32'd0) fail("write across reset: prdata not 0");
+    idle(1);
+  endtask
+
+  task automatic test_reset_access();
+    logic [31:0] rdata;
+    for (int round = 0; round < 8; round++) begin
+      bit setup_in_reset = round[0];
+      int hold = $urandom_range(1, 6);
+      job_busy = 0;
+      {job_halt_completion, job_halt_desc, job_abort_done} = 3'(round);
+      across_reset(0, STATUS, 0, setup_in_reset, hold);
+      across_reset(1, CTRL, 32'h1, setup_in_reset, hold);
+      if (regs_enable !== 1'b1) fail("CTRL=1 written across reset left ENABLE clear");
+      check(CTRL);
+      across_reset(0, CONFIG, 0, setup_in_reset, hold);
+      across_reset(1, IRQ_ENABLE, 32'h5, setup_in_reset, hold);
+      check(IRQ_ENABLE);
+      across_reset(1, ID, 32'h1, setup_in_reset, hold);
+    end
+    // the next access, set up out of reset, has one wait state again
+    read(STATUS, rdata);
+  endtask
+
   task automatic finish_test();
     if (accesses < 20) fail($sformatf("only %0d accesses", accesses));
     $display("accesses %0d error responses %0d counter reads %0d", accesses, error_responses,
@@ -678,6 +739,7 @@ module rsy_dd_regs_tb;
       "ctrl": test_ctrl();
       "irq": test_irq();
       "counters": test_counters();
+      "reset_access": test_reset_access();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     idle(4);
