@@ -695,7 +695,8 @@ bits. ``DESC_TAIL`` can be written at any time.
 Counters of 64 bits wrap. A read of a LO half captures the HI half of the same
 counter into a holding register, and a read of the HI half returns the held
 value, so a LO read followed by a HI read is coherent. A job is running from
-its start to its completion record's B response.
+its start to its completion record's B response, and ``BUSY`` counts both of
+those cycles and every cycle between them.
 
 Software sees the register map in ``sw/rsy_dd_regs.h``.
 

@@ -344,8 +344,19 @@ module rsy_dd_regs (
 
   // 64-bit counters
   wire capture;
+  reg active_q;
 
   assign capture = read_first && mapped;
+
+  // job_active holds for one cycle after the record's B, so each job is counted a
+  // cycle late and that last cycle is left out
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= job_active;
+    end
+  end
 
   rsy_dd_regs_counter #(
     .INC_W(OUT_INC_W)
@@ -374,7 +385,7 @@ module rsy_dd_regs (
   ) u_busy (
     .clk    (clk),
     .rst_n  (rst_n),
-    .inc    (job_active),
+    .inc    (job_active && active_q),
     .capture(capture && (word_addr == WA_BUSY_LO)),
     .low    (busy_low),
     .held   (busy_held)

@@ -140,6 +140,7 @@ module rsy_dd_regs_tb;
   logic [31:0] m_read_errors;
   logic [31:0] m_write_errors;
   logic [63:0] m_count[COUNTERS];
+  bit m_active;
 
   logic [15:0] all_offsets[] = '{
     ID, CONFIG, CTRL, STATUS, IRQ_STATUS, IRQ_ENABLE, DESC_BASE_LO, DESC_BASE_HI, DESC_SIZE,
@@ -173,6 +174,7 @@ module rsy_dd_regs_tb;
     m_read_errors = '0;
     m_write_errors = '0;
     for (int index = 0; index < COUNTERS; index++) m_count[index] = '0;
+    m_active = 0;
   endtask
 
   // the model follows every accepted write and every event at the clock edge
@@ -219,7 +221,9 @@ module rsy_dd_regs_tb;
       m_write_errors += job_ev_write_error;
       m_count[C_OUT] += out_wbeat ? SAMPLES_PER_BEAT : 0;
       m_count[C_SAT] += tree_sat_inc;
-      m_count[C_BUSY] += job_active;
+      // job_active runs one cycle past the record's B, which BUSY leaves out
+      m_count[C_BUSY] += job_active && m_active;
+      m_active = job_active;
       m_count[C_RING] += tree_wait_ring;
       m_count[C_OUT_WAIT] += tree_wait_out;
     end
@@ -702,6 +706,30 @@ module rsy_dd_regs_tb;
     read(STATUS, rdata);
   endtask
 
+  // BUSY counts each job from job_start through the cycle before job_active falls
+  task automatic test_busy_span();
+    logic [31:0] low;
+    logic [31:0] high;
+    longint unsigned expected = 0;
+    events_off();
+    idle(2);
+    repeat (40) begin
+      int span = $urandom_range(1, 30);
+      @(negedge clk);
+      job_active = 1;
+      repeat (span) @(negedge clk);
+      job_active = 0;
+      expected += span - 1;
+      repeat ($urandom_range(1, 5)) @(negedge clk);
+    end
+    read(BUSY, low);
+    read(BUSY + 4, high);
+    if ({high, low} !== expected)
+      fail($sformatf("BUSY %0d after 40 jobs, expected %0d", {high, low}, expected));
+    check_counters();
+    foreach (all_offsets[index]) check(all_offsets[index]);
+  endtask
+
   task automatic finish_test();
     if (accesses < 20) fail($sformatf("only %0d accesses", accesses));
     $display("accesses %0d error responses %0d counter reads %0d", accesses, error_responses,
@@ -740,6 +768,7 @@ module rsy_dd_regs_tb;
       "irq": test_irq();
       "counters": test_counters();
       "reset_access": test_reset_access();
+      "busy_span": test_busy_span();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     idle(4);
