@@ -44,11 +44,11 @@ module rsy_dd_regs_chk #(
   // one wait state, two for an access already open when reset is released
   a_one_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
-    apb_psel && apb_penable && $past(apb_psel && !apb_penable && rst_n) |=> apb_pready);
+    rst_n && apb_psel && apb_penable && $past(apb_psel && !apb_penable && rst_n) |=> apb_pready);
 
   a_two_waits :
   assert property (@(posedge clk) disable iff (!rst_n)
-    apb_psel && apb_penable && !$past(rst_n) |=> !apb_pready ##1 apb_pready);
+    rst_n && apb_psel && apb_penable && !$past(rst_n) |=> !apb_pready ##1 apb_pready);
 
   a_ready_in_access :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -116,6 +116,7 @@ module rsy_dd_top_axi_chk #(
   // first CTRL.ENABLE write and APB wait states
   logic enabled_q;
   logic apb_waited_q;
+  logic apb_fresh_q;
   wire apb_access = apb_psel && apb_penable;
   wire enable_write = apb_access && apb_pready && apb_pwrite && !apb_pslverr
       && apb_paddr[15:2] == CTRL_ADDR[15:2] && apb_pwdata[0];
@@ -124,9 +125,12 @@ module rsy_dd_top_axi_chk #(
     if (!rst_sync_n) begin
       enabled_q <= 1'b0;
       apb_waited_q <= 1'b0;
+      apb_fresh_q <= 1'b1;
     end else begin
       if (enable_write) enabled_q <= 1'b1;
-      apb_waited_q <= apb_access && !apb_pready;
+      // an access open at the release has a second wait state
+      apb_waited_q <= apb_access && !apb_pready && !apb_fresh_q;
+      apb_fresh_q <= 1'b0;
     end
   end
 
@@ -274,7 +278,7 @@ module rsy_dd_top_axi_chk #(
   a_b_outstanding :
   assert property (@(posedge clk) !checked || !b_fire || wr_live_q != '0 && axi_bid == 7'd0);
 
-  // one wait state on every APB access
+  // one wait state on every APB access, two on one open at the release
   a_apb_wait :
   assert property (@(posedge clk) !checked || !apb_access || apb_pready == apb_waited_q);
 endmodule

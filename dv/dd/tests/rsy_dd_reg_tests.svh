@@ -1711,6 +1711,7 @@ task automatic test_apb_in_reset();
     require(done, $sformatf("the APB %0s started in reset did not complete within 40 cycles of the release",
                             write ? "write" : "read"));
     wait (done);
+    @(negedge clk);
     apb.expect_one_wait = 1;
     require(!slverr, $sformatf("the APB %0s started in reset returned PSLVERR",
                                write ? "write" : "read"));
