@@ -681,7 +681,8 @@ and change nothing.
 
 ``STATUS.BUSY`` is set while a job is running, while any read or write is
 outstanding, and while a descriptor is validated, which ends within 8 cycles of
-its last beat. ``STATUS.IDLE`` is set when ENABLE is clear and BUSY is clear.
+its last beat. A held descriptor with Table set keeps BUSY set from its
+validation until its first table burst has returned. ``STATUS.IDLE`` is set when ENABLE is clear and BUSY is clear.
 The STATUS halt bits stay set until cleared by a ring register write.
 
 ``IRQ_STATUS`` bits are set by their events and cleared by writing 1. When an
@@ -1035,7 +1036,8 @@ Job end
      - No row burst and no table burst of the running job is outstanding
    * - ``fetch_idle``
      - 1
-     - No read of any kind is outstanding, descriptor reads excepted
+     - No read of any kind is outstanding, descriptor reads excepted, and no
+       held table descriptor waits for its first table burst to be requested
    * - ``out_write_error``
      - 1
      - Pulse: an output B returned an error response

@@ -16,6 +16,7 @@ module rsy_dd_fetch_chk #(
   input logic job_start,
   input logic job_stop,
   input logic job_desc_req,
+  input logic job_next_table,
   input logic rtn_tag_free,
   input logic [TW-1:0] rtn_tag_free_id,
   input logic [R-1:0] tree_slot_free,
@@ -170,6 +171,10 @@ module rsy_dd_fetch_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     fetch_idle |-> fetch_rows_idle && !(axi_arvalid && (axi_arid != RSY_DD_DESC_ID)));
 
+  // a held table descriptor is busy from its first cycle, ahead of its first table read
+  a_held_table_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(job_next_table) |-> !fetch_idle);
+
   a_tags_match :
   assert property (@(posedge clk) disable iff (!rst_n)
     tag_all_free |-> (busy_q == '0) && !(axi_arvalid && (axi_arid < 7'(RSY_DD_RD_TAGS))));
@@ -193,6 +198,7 @@ bind rsy_dd_fetch rsy_dd_fetch_chk #(
   .job_start         (job_start),
   .job_stop          (job_stop),
   .job_desc_req      (job_desc_req),
+  .job_next_table    (job_next_table),
   .rtn_tag_free      (rtn_tag_free),
   .rtn_tag_free_id   (rtn_tag_free_id),
   .tree_slot_free    (tree_slot_free),

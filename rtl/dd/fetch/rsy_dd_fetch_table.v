@@ -433,6 +433,8 @@ module rsy_dd_fetch_table (
 
   assign tab_run_idle = (outstanding_all[run*4+:4] == 4'd0) &&
       !(req_valid_q && (req_half_q == run));
-  assign tab_idle = (outstanding_all == 8'd0) && !req_valid_q;
+  // a held table descriptor is busy until its first burst is requested, so STATUS never
+  // shows idle in the cycle before that request
+  assign tab_idle = (outstanding_all == 8'd0) && !req_valid_q && !(job_next_table && !early_q);
 
 endmodule

@@ -929,6 +929,34 @@ module rsy_dd_fetch_tb;
           add(job, n != 0 && $urandom_range(0, 4) == 0);
         end
       end
+      "held_busy": begin
+        // a held table descriptor with no job running: not idle from its first cycle until
+        // its first table burst is back
+        desc_traffic = 1'b0;
+        for (int n = 0; n < 6; n++) begin
+          longint limit;
+          job = random_job(n, 1'b1, LOG2R + 3);
+          ready_pct = (n % 2 == 0) ? 100 : 30;
+          repeat ($urandom_range(1, 10)) @(posedge clk);
+          if (!fetch_idle) fail("not idle before the table descriptor is held");
+          preview(job, n);
+          @(posedge clk);
+          limit = cycle + 2000;
+          while ((table_left(n) || table_out_job[n] != 0) && cycle < limit) begin
+            if (fetch_idle) fail($sformatf("fetch_idle with table descriptor %0d held and its first burst not back", n));
+            @(posedge clk);
+          end
+          if (cycle >= limit) fail("first table burst of the held descriptor never returned");
+          job_next_discard <= 1'b1;
+          job_next_table <= 1'b0;
+          @(posedge clk);
+          job_next_discard <= 1'b0;
+          discard_cycle[n] = cycle;
+          repeat (3) @(posedge clk);
+          if (!fetch_idle) fail("not idle after the held descriptor was discarded");
+        end
+        ready_pct = 70;
+      end
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
