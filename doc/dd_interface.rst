@@ -503,8 +503,11 @@ Writing 1 to ``CTRL.ABORT`` aborts the engine:
   offered later completes with status ABORTED.
 * a held descriptor is discarded and the fetch pointer is set back to it, so
   fetching resumes there when the ring is enabled again. A descriptor read
-  still outstanding is dropped when it returns, with its response. A table
-  read of a discarded descriptor is dropped when it returns.
+  still outstanding is dropped when it returns, with its response. A
+  descriptor read is still outstanding if its last R beat comes in cycle P or
+  later. One whose last beat came earlier has returned, so an error response
+  on it halts the ring. A table read of a discarded descriptor is dropped
+  when it returns.
 * ``STATUS.ABORT_DONE`` and ``IRQ_STATUS.ABORT_DONE`` are set once no job is
   running and no read or write is outstanding. Until then the engine neither
   fetches nor starts a job, whatever ENABLE holds. Setting ENABLE or writing

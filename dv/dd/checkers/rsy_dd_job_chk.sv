@@ -10,6 +10,7 @@ module rsy_dd_job_chk #(
   input logic regs_ring_write,
   input logic fetch_desc_ack,
   input logic rtn_desc_valid,
+  input logic rtn_desc_last,
   input logic out_record_offer,
   input logic out_done,
   input logic [PTR_W-1:0] job_head,
@@ -19,6 +20,7 @@ module rsy_dd_job_chk #(
   input logic job_halt_completion,
   input logic job_ev_done,
   input logic job_ev_error,
+  input logic job_ev_halt,
   input logic job_ev_read_error,
   input logic job_ev_write_error,
   input logic job_ev_abort_done,
@@ -34,6 +36,8 @@ module rsy_dd_job_chk #(
   input logic [PTR_W-1:0] fetch_ptr_q,
   input logic held_q,
   input logic desc_out_q,
+  input logic stale_q,
+  input logic read_bad,
   input logic record_q,
   input logic abort_busy_q
 );
@@ -55,6 +59,12 @@ module rsy_dd_job_chk #(
 
   a_beat_read :
   assert property (@(posedge clk) disable iff (!rst_n) rtn_desc_valid |-> desc_out_q);
+
+  // an error read that was not cut off by an earlier abort halts the ring
+  a_error_halts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rtn_desc_valid && rtn_desc_last && read_bad && !stale_q && !regs_ring_write
+        |=> job_halt_desc && job_ev_halt);
 
   a_req_address :
   assert property (@(posedge clk) disable iff (!rst_n) job_desc_req |-> job_desc_addr_req[5:0] == 6'd0);
@@ -153,6 +163,7 @@ bind rsy_dd_job rsy_dd_job_chk #(
   .regs_ring_write    (regs_ring_write),
   .fetch_desc_ack     (fetch_desc_ack),
   .rtn_desc_valid     (rtn_desc_valid),
+  .rtn_desc_last      (rtn_desc_last),
   .out_record_offer   (out_record_offer),
   .out_done           (out_done),
   .job_head           (job_head),
@@ -162,6 +173,7 @@ bind rsy_dd_job rsy_dd_job_chk #(
   .job_halt_completion(job_halt_completion),
   .job_ev_done        (job_ev_done),
   .job_ev_error       (job_ev_error),
+  .job_ev_halt        (job_ev_halt),
   .job_ev_read_error  (job_ev_read_error),
   .job_ev_write_error (job_ev_write_error),
   .job_ev_abort_done  (job_ev_abort_done),
@@ -177,6 +189,8 @@ bind rsy_dd_job rsy_dd_job_chk #(
   .fetch_ptr_q        (fetch_ptr_q),
   .held_q             (held_q),
   .desc_out_q         (desc_out_q),
+  .stale_q            (stale_q),
+  .read_bad           (read_bad),
   .record_q           (record_q),
   .abort_busy_q       (abort_busy_q)
 );

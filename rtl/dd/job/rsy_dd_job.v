@@ -283,7 +283,9 @@ module rsy_dd_job (
   assign read_bad = beat_error_q || (rtn_desc_resp == RSY_DD_RESP_SLVERR)
       || (rtn_desc_resp == RSY_DD_RESP_DECERR);
   assign read_ok = read_end && !beat_drop && !read_bad;
-  assign read_fail = read_end && !beat_drop && read_bad;
+  // an abort in the cycle of the last beat drops the data but not the error, as the
+  // read had returned at the port before the write's PREADY
+  assign read_fail = read_end && !stale_q && read_bad;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

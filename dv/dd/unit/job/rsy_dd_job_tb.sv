@@ -364,6 +364,7 @@ module rsy_dd_job_tb;
   int seen_discard;
   int seen_stale;
   int seen_stale_error;
+  int seen_cut_error;
   int seen_halt_desc;
   int seen_halt_completion;
   int seen_ring_write;
@@ -387,6 +388,8 @@ module rsy_dd_job_tb;
   int read_end_index;
   bit read_end_ok;
   bit read_end_stale;
+  bit read_end_cut;
+  bit cut_error_next;
   bit read_end_error;
 
   // table preview and row reads
@@ -621,8 +624,9 @@ module rsy_dd_job_tb;
         read_error_resp = rnd(0, 1) ? RSY_DD_RESP_SLVERR : RSY_DD_RESP_DECERR;
       end
       if (rnd(1, 100) <= stale_percent && !abort_live && abort_at == NONE) begin
+        // the last beat comes after the abort, as one in its cycle still halts on an error
         abort_at = next + rnd(0, 2);
-        if (read_due < abort_at) read_due = abort_at;
+        if (read_due <= abort_at) read_due = abort_at + 1;
         if (rnd(0, 1)) begin
           read_error_beat = rnd(0, BEATS - 1);
           read_error_resp = RSY_DD_RESP_SLVERR;
@@ -639,14 +643,24 @@ module rsy_dd_job_tb;
       rtn_desc_data <= read_data[read_beat*DW+:DW];
       rtn_desc_resp <= (read_beat == read_error_beat) ? read_error_resp : 2'b00;
       rtn_desc_last <= (read_beat == BEATS - 1);
+      if (read_beat == BEATS - 1 && cut_error_next && !abort_live && abort_at == NONE) begin
+        cut_error_next = 1'b0;
+        abort_at = next;
+        rtn_desc_resp <= RSY_DD_RESP_SLVERR;
+        read_error_beat = read_beat;
+        read_error_resp = RSY_DD_RESP_SLVERR;
+      end
       if (read_beat == BEATS - 1) begin
         read_live = 1'b0;
         read_end_cycle = next;
         read_end_index = read_index;
-        read_end_stale = read_stale || (abort_at == next && !abort_live);
+        // an abort in the cycle of the last beat drops the descriptor but keeps its error
+        read_end_stale = read_stale;
+        read_end_cut = abort_at == next && !abort_live;
         read_end_error = read_error_beat >= 0;
-        read_end_ok = !read_end_error && !read_end_stale;
-        if (read_end_stale) begin
+        read_end_ok = !read_end_error && !read_end_stale && !read_end_cut;
+        if (read_end_cut && read_end_error) seen_cut_error++;
+        if (read_end_stale || read_end_cut) begin
           seen_stale++;
           if (read_end_error) seen_stale_error++;
         end
@@ -900,6 +914,8 @@ module rsy_dd_job_tb;
     int waited = 0;
     sw_enable = 1'b0;
     while (job_busy || job_active || regs_enable || abort_live) begin
+      sw_enable = 1'b0;
+      reenable_at = NONE;
       @(posedge clk);
       waited++;
       if (waited > 5000) begin
@@ -991,6 +1007,11 @@ module rsy_dd_job_tb;
         add_random(20, 20);
         event_percent = 20;
       end
+      "abort_halt": begin
+        start_ring(2);
+        add_random(20, 20);
+        event_percent = 20;
+      end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     regs_desc_base = AW'(ring_base);
@@ -1003,9 +1024,10 @@ module rsy_dd_job_tb;
       fail("unit not idle after reset");
     sw_enable = 1'b1;
 
-    if (test_name == "halt") begin
+    if (test_name == "halt" || test_name == "abort_halt") begin
       for (int episode = 0; episode < 8; episode++) begin
-        if (episode % 2 == 0) read_error_next = 1'b1;
+        if (test_name == "abort_halt") cut_error_next = 1'b1;
+        else if (episode % 2 == 0) read_error_next = 1'b1;
         else done_error_percent = 100;
         run_until_finished(20000, 1'b1);
         done_error_percent = 0;
@@ -1030,6 +1052,8 @@ module rsy_dd_job_tb;
       fail("abort test missed a case");
     if (test_name == "halt" && (seen_halt_desc == 0 || seen_halt_completion == 0 || seen_ring_write == 0))
       fail("halt test missed a case");
+    if (test_name == "abort_halt" && (seen_cut_error < 8 || seen_halt_desc < 8))
+      fail("abort_halt test missed a case");
     $display("jobs %0d, status OK %0d INVALID %0d RANGE %0d READ_ERROR %0d WRITE_ERROR %0d ABORTED %0d",
              finished, seen_status[0], seen_status[1], seen_status[2], seen_status[3], seen_status[4],
              seen_status[5]);
