@@ -510,8 +510,12 @@ Writing 1 to ``CTRL.ABORT`` aborts the engine:
   when it returns.
 * ``STATUS.ABORT_DONE`` and ``IRQ_STATUS.ABORT_DONE`` are set once no job is
   running and no read or write is outstanding. Until then the engine neither
-  fetches nor starts a job, whatever ENABLE holds. Setting ENABLE or writing
-  ABORT again clears ``STATUS.ABORT_DONE``.
+  fetches nor starts a job, whatever ENABLE holds.
+* ``STATUS.ABORT_DONE`` is set only while ENABLE is clear. A CTRL write that
+  sets ENABLE or ABORT clears it, and every STATUS read that follows such a
+  write reads it clear until a later abort completes with ENABLE clear. ENABLE
+  set during an abort takes effect when the abort completes, which then sets
+  only ``IRQ_STATUS.ABORT_DONE``.
 
 Errors
 ======

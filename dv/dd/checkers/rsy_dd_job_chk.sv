@@ -139,7 +139,11 @@ module rsy_dd_job_chk #(
   // abort and preview
   a_abort_done_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-    job_ev_abort_done |-> job_abort_done && !job_active && !job_desc_req && !desc_out_q);
+    job_ev_abort_done |-> job_abort_done == $past(!regs_enable) && !job_active && !job_desc_req
+                          && !desc_out_q);
+
+  a_abort_done_disabled :
+  assert property (@(posedge clk) disable iff (!rst_n) job_abort_done |-> $past(!regs_enable));
 
   a_abort_blocks :
   assert property (@(posedge clk) disable iff (!rst_n) abort_busy_q |-> !job_abort_done);

@@ -157,9 +157,8 @@ module rsy_dd_job (
   reg write_flag_q;
   reg record_q;
 
-  // abort and enable
+  // abort
   reg abort_busy_q;
-  reg enable_q;
 
   // the reserved words and bits of a descriptor are ignored
   /* verilator lint_off UNUSEDSIGNAL */
@@ -522,21 +521,21 @@ module rsy_dd_job (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       abort_busy_q <= 1'b0;
-      enable_q <= 1'b0;
       job_abort_done <= 1'b0;
       job_ev_abort_done <= 1'b0;
       job_busy <= 1'b0;
     end else begin
-      enable_q <= regs_enable;
       job_ev_abort_done <= 1'b0;
+      // STATUS.ABORT_DONE is held only while ENABLE is clear, so an ENABLE written
+      // during the abort leaves only the interrupt bit at its end
       if (regs_abort) begin
         abort_busy_q <= 1'b1;
         job_abort_done <= 1'b0;
       end else if (abort_busy_q && abort_idle) begin
         abort_busy_q <= 1'b0;
-        job_abort_done <= 1'b1;
+        job_abort_done <= !regs_enable;
         job_ev_abort_done <= 1'b1;
-      end else if (regs_enable && !enable_q) begin
+      end else if (regs_enable) begin
         job_abort_done <= 1'b0;
       end
 

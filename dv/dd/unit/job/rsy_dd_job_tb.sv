@@ -355,6 +355,7 @@ module rsy_dd_job_tb;
   int stale_percent;
   int done_error_percent;
   int disable_per_mille;
+  int enable_in_abort_percent;
 
   // cases that each test must reach
   int seen_status[8];
@@ -365,6 +366,7 @@ module rsy_dd_job_tb;
   int seen_stale;
   int seen_stale_error;
   int seen_cut_error;
+  int seen_abort_enabled;
   int seen_halt_desc;
   int seen_halt_completion;
   int seen_ring_write;
@@ -855,22 +857,33 @@ module rsy_dd_job_tb;
       read_end_ok = 1'b0;
       idle_run = 0;
     end
+    // STATUS.ABORT_DONE is set at the abort's end only with ENABLE clear, and held until
+    // ENABLE is set or the next abort
     if (abort_live) begin
-      if (job_abort_done && !prev_abort_done) begin
-        if (!job_ev_abort_done) fail("abort done without its event");
+      if (job_ev_abort_done) begin
+        if (job_abort_done != !prev_enable)
+          fail($sformatf("STATUS.ABORT_DONE %b at the abort's end with ENABLE %b", job_abort_done,
+                         prev_enable));
         if (!prev_idle) fail("abort done while a job, a read or a write was outstanding");
+        if (prev_enable) seen_abort_enabled++;
         abort_live = 1'b0;
-        reenable_at = next + rnd(0, 20);
+        if (!sw_enable) reenable_at = next + rnd(0, 20);
       end else if (!regs_abort) begin
         idle_run = idle_now ? idle_run + 1 : 0;
         if (idle_run > 3) fail("abort not done with everything idle");
       end
+    end else if (job_ev_abort_done) begin
+      fail("stray abort done event");
     end
-    if (job_ev_abort_done && !(job_abort_done && !prev_abort_done)) fail("stray abort done event");
+    if (job_abort_done && !prev_abort_done && !job_ev_abort_done) fail("abort done set without its event");
+    if (job_abort_done && prev_enable) fail("STATUS.ABORT_DONE set with ENABLE set");
+    if (prev_abort_done && !job_abort_done && !prev_enable && !prev_abort)
+      fail("STATUS.ABORT_DONE cleared with ENABLE clear and no abort");
     if (abort_at == next && !abort_live) begin
       regs_abort <= 1'b1;
       sw_enable = 1'b0;
       abort_at = NONE;
+      if (rnd(1, 100) <= enable_in_abort_percent) reenable_at = next + rnd(1, 12);
     end
     if (reenable_at == next) begin
       sw_enable = 1'b1;
@@ -1007,6 +1020,14 @@ module rsy_dd_job_tb;
         add_random(20, 20);
         event_percent = 20;
       end
+      "abort_enable": begin
+        start_ring(rnd(1, 3));
+        add_random(80, 20);
+        event_percent = 30;
+        abort_percent = 45;
+        stale_percent = 15;
+        enable_in_abort_percent = 60;
+      end
       "abort_halt": begin
         start_ring(2);
         add_random(20, 20);
@@ -1052,6 +1073,8 @@ module rsy_dd_job_tb;
       fail("abort test missed a case");
     if (test_name == "halt" && (seen_halt_desc == 0 || seen_halt_completion == 0 || seen_ring_write == 0))
       fail("halt test missed a case");
+    if (test_name == "abort_enable" && (seen_abort_enabled < 5 || seen_abort_taken == 0))
+      fail("abort_enable test missed a case");
     if (test_name == "abort_halt" && (seen_cut_error < 8 || seen_halt_desc < 8))
       fail("abort_halt test missed a case");
     $display("jobs %0d, status OK %0d INVALID %0d RANGE %0d READ_ERROR %0d WRITE_ERROR %0d ABORTED %0d",
@@ -1059,6 +1082,8 @@ module rsy_dd_job_tb;
              seen_status[5]);
     $display("aborts kept %0d taken %0d late %0d, discards %0d, stale reads %0d (%0d with errors)",
              seen_abort_kept, seen_abort_taken, seen_abort_late, seen_discard, seen_stale, seen_stale_error);
+    $display("aborts ending with ENABLE set %0d, descriptor errors in the abort's cycle %0d",
+             seen_abort_enabled, seen_cut_error);
     $display("previews %0d, halts desc %0d completion %0d, ring writes %0d, start gaps %0d (longest %0d)",
              seen_preview, seen_halt_desc, seen_halt_completion, seen_ring_write, seen_gap_checks, max_gap);
     if (errors == 0) $display("TEST %s PASS", test_name);
