@@ -493,6 +493,13 @@ Controls
 ``CTRL.ENABLE`` gates descriptor fetch and job start. A running job completes
 when ENABLE is cleared.
 
+A descriptor read whose AR has not been offered is withdrawn when ENABLE is
+cleared, when ABORT is written and when the ring halts. No descriptor AR is
+first offered later than two cycles after the PREADY cycle of that CTRL write,
+or two cycles after the completion B that halts the ring. A descriptor AR
+offered by then is completed, and its descriptor is validated and held as
+usual (after an abort it is dropped when it returns).
+
 Writing 1 to ``CTRL.ABORT`` aborts the engine:
 
 * ENABLE is cleared.
@@ -853,7 +860,10 @@ passes every beat with ARID 64 back.
    * - ``job_desc_req``, ``fetch_desc_ack``
      - 1, 1
      - Request and acceptance (``axi_arvalid`` and ``axi_arready`` both high
-       with ARID 64)
+       with ARID 64). The request is withdrawn without acceptance in the cycle
+       after fetching stops. An AR already offered is still accepted, so the
+       acceptance can come without the request, and a request made again for
+       the same slot meanwhile is answered by that read
    * - ``job_desc_addr_req``
      - 40
      - Descriptor address
@@ -1043,8 +1053,9 @@ Job end
      - No row burst and no table burst of the running job is outstanding
    * - ``fetch_idle``
      - 1
-     - No read of any kind is outstanding, descriptor reads excepted, and no
-       held table descriptor waits for its first table burst to be requested
+     - No read of any kind is outstanding, descriptor reads excepted, no
+       held table descriptor waits for its first table burst to be requested,
+       and no AR is offered
    * - ``out_write_error``
      - 1
      - Pulse: an output B returned an error response

@@ -169,7 +169,7 @@ module rsy_dd_fetch_chk #(
 
   a_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-    fetch_idle |-> fetch_rows_idle && !(axi_arvalid && (axi_arid != RSY_DD_DESC_ID)));
+    fetch_idle |-> fetch_rows_idle && !axi_arvalid);
 
   // a held table descriptor is busy from its first cycle, ahead of its first table read
   a_held_table_busy :

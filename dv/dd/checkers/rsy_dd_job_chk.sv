@@ -36,6 +36,7 @@ module rsy_dd_job_chk #(
   input logic [PTR_W-1:0] fetch_ptr_q,
   input logic held_q,
   input logic desc_out_q,
+  input logic desc_stop,
   input logic stale_q,
   input logic read_bad,
   input logic record_q,
@@ -49,10 +50,15 @@ module rsy_dd_job_chk #(
   // descriptor read handshake
   a_req_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    job_desc_req && !fetch_desc_ack |=> job_desc_req && $stable(job_desc_addr_req));
+    job_desc_req && !fetch_desc_ack && !desc_stop |=> job_desc_req && $stable(job_desc_addr_req));
 
-  a_ack_req :
-  assert property (@(posedge clk) disable iff (!rst_n) fetch_desc_ack |-> job_desc_req);
+  // a request not yet offered is withdrawn when fetching stops, and an AR offered
+  // before may still be accepted afterwards
+  a_req_withdrawn :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_stop |=> !job_desc_req);
+
+  a_ack_one_read :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_desc_ack |-> !desc_out_q);
 
   a_one_read :
   assert property (@(posedge clk) disable iff (!rst_n) job_desc_req |-> !desc_out_q);
@@ -193,6 +199,7 @@ bind rsy_dd_job rsy_dd_job_chk #(
   .fetch_ptr_q        (fetch_ptr_q),
   .held_q             (held_q),
   .desc_out_q         (desc_out_q),
+  .desc_stop          (desc_stop),
   .stale_q            (stale_q),
   .read_bad           (read_bad),
   .record_q           (record_q),

@@ -162,6 +162,7 @@ module rsy_dd_fetch (
   wire tab_take;
   wire tab_run_idle;
   wire tab_idle;
+  wire ar_desc_wait;
 
   // generators
   wire [R-1:0] gen_room;
@@ -348,6 +349,7 @@ module rsy_dd_fetch (
     .tag_avail         (tag_avail),
     .tag_id            (tag_id),
     .fetch_desc_ack    (fetch_desc_ack),
+    .ar_desc_wait      (ar_desc_wait),
     .fetch_tag_valid   (fetch_tag_valid),
     .fetch_tag_id      (fetch_tag_id),
     .fetch_tag_ring    (fetch_tag_ring),
@@ -360,6 +362,8 @@ module rsy_dd_fetch (
 
   // a row request still in the AR register holds its tag, so it counts here
   assign fetch_rows_idle = tag_all_free && arb_empty && tab_run_idle;
-  assign fetch_idle = tag_all_free && arb_empty && tab_idle;
+  // a descriptor AR offered but not yet accepted counts too, as the job may have
+  // withdrawn its request by then
+  assign fetch_idle = tag_all_free && arb_empty && tab_idle && !ar_desc_wait;
 
 endmodule

@@ -25,6 +25,7 @@ module rsy_dd_fetch_ar (
   tag_avail,
   tag_id,
   fetch_desc_ack,
+  ar_desc_wait,
   fetch_tag_valid,
   fetch_tag_id,
   fetch_tag_ring,
@@ -73,6 +74,7 @@ module rsy_dd_fetch_ar (
   input wire tag_avail;
   input wire [TW-1:0] tag_id;
   output wire fetch_desc_ack;
+  output wire ar_desc_wait;
   output wire fetch_tag_valid;
   output wire [TW-1:0] fetch_tag_id;
   output wire [RW-1:0] fetch_tag_ring;
@@ -139,6 +141,7 @@ module rsy_dd_fetch_ar (
   end
 
   assign fetch_desc_ack = axi_arvalid && axi_arready && desc_q;
+  assign ar_desc_wait = axi_arvalid && desc_q;
   assign fetch_tag_valid = axi_arvalid && axi_arready && row_q;
   assign fetch_tag_id = axi_arid[TW-1:0];
   assign fetch_tag_ring = ring_q;

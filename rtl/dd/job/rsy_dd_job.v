@@ -186,6 +186,7 @@ module rsy_dd_job (
   wire [PTR_W-1:0] size_mask;
   wire [AW-1:0] fetch_addr;
   wire fetch_go;
+  wire desc_stop;
   wire beat_drop;
   wire beat_take;
   wire read_end;
@@ -237,6 +238,11 @@ module rsy_dd_job (
       && (fetch_ptr_q != regs_desc_tail) && !prep_q && !job_desc_req && !desc_out_q && !check_busy
       && !held_q;
 
+  // A request whose AR has not been offered is withdrawn when fetching stops. One
+  // already offered is still accepted, even after a withdrawal, and a request made
+  // again for the same slot meanwhile is answered by that read.
+  assign desc_stop = !regs_enable || halted || abort_busy_q || ctrl_event || done_error;
+
   // the slot is masked a cycle ahead of the address add
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -252,23 +258,26 @@ module rsy_dd_job (
         slot_q <= fetch_ptr_q & size_mask;
       end
 
-      if (prep_q && regs_enable && !ctrl_event) begin
+      if (prep_q && !desc_stop && !desc_out_q && !fetch_desc_ack) begin
         job_desc_req <= 1'b1;
         job_desc_addr_req <= fetch_addr;
       end else if (fetch_desc_ack) begin
         job_desc_req <= 1'b0;
+      end else if (desc_stop) begin
+        job_desc_req <= 1'b0;
       end
 
-      if (job_desc_req && fetch_desc_ack) begin
+      if (fetch_desc_ack) begin
         desc_out_q <= 1'b1;
       end else if (read_end) begin
         desc_out_q <= 1'b0;
       end
 
-      // a read cut off by an abort still returns, and its beats are dropped
-      if (read_end) begin
+      // every descriptor read still to return when an abort is written is dropped,
+      // and none is left once the abort completes
+      if (read_end || (abort_busy_q && abort_idle)) begin
         stale_q <= 1'b0;
-      end else if (ctrl_event && (job_desc_req || desc_out_q)) begin
+      end else if (regs_abort) begin
         stale_q <= 1'b1;
       end
     end

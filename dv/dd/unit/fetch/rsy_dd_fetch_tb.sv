@@ -287,6 +287,9 @@ module rsy_dd_fetch_tb;
 
   // AR channel monitor
   logic offered_q;
+  logic [AW-1:0] desc_addr_seen;
+
+  always @(posedge clk) if (job_desc_req) desc_addr_seen <= job_desc_addr_req;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -389,7 +392,9 @@ module rsy_dd_fetch_tb;
             table_out_job[owner]++;
           end
         end else if (axi_arid == RSY_DD_DESC_ID) begin
-          if (!job_desc_req || axi_araddr != job_desc_addr_req) fail("descriptor AR not requested");
+          // the request may have been withdrawn once the AR was offered
+          if (!(job_desc_req && axi_araddr == job_desc_addr_req) && axi_araddr != desc_addr_seen)
+            fail("descriptor AR not requested");
         end
       end
     end
@@ -928,6 +933,37 @@ module rsy_dd_fetch_tb;
           end
           add(job, n != 0 && $urandom_range(0, 4) == 0);
         end
+      end
+      "desc_wait": begin
+        // a descriptor AR waiting at the port keeps the fetch busy after its request is withdrawn
+        desc_traffic = 1'b0;
+        for (int n = 0; n < 6; n++) begin
+          longint limit;
+          int waits;
+          ready_pct = 0;
+          repeat ($urandom_range(2, 10)) @(posedge clk);
+          job_desc_req <= 1'b1;
+          job_desc_addr_req <= AW'(64'h00_8000_0000 + 64 * $urandom_range(0, 1023));
+          limit = cycle + 100;
+          do @(posedge clk); while (!(axi_arvalid && axi_arid == RSY_DD_DESC_ID) && cycle < limit);
+          if (cycle >= limit) fail("descriptor AR never offered");
+          job_desc_req <= 1'b0;
+          waits = $urandom_range(3, 30);
+          repeat (waits) begin
+            @(posedge clk);
+            if (!(axi_arvalid && axi_arid == RSY_DD_DESC_ID)) fail("descriptor AR dropped before its acceptance");
+            if (fetch_idle) fail("fetch_idle with a descriptor AR offered");
+          end
+          ready_pct = 100;
+          limit = cycle + 10;
+          do @(posedge clk); while (!fetch_desc_ack && cycle < limit);
+          if (cycle >= limit) fail("descriptor AR not accepted");
+          desc_acks++;
+          desc_sent++;
+          @(posedge clk);
+          if (!fetch_idle) fail("not idle after the descriptor AR was accepted");
+        end
+        ready_pct = 70;
       end
       "held_busy": begin
         // a held table descriptor with no job running: not idle from its first cycle until

@@ -355,6 +355,7 @@ module rsy_dd_job_tb;
   int stale_percent;
   int done_error_percent;
   int disable_per_mille;
+  int stall_percent;
   int enable_in_abort_percent;
 
   // cases that each test must reach
@@ -367,6 +368,8 @@ module rsy_dd_job_tb;
   int seen_stale_error;
   int seen_cut_error;
   int seen_abort_enabled;
+  int seen_withdraw;
+  int seen_taken_withdrawn;
   int seen_halt_desc;
   int seen_halt_completion;
   int seen_ring_write;
@@ -375,7 +378,11 @@ module rsy_dd_job_tb;
   int seen_preview;
 
   // descriptor reads
-  int ack_wait;
+  int load_wait;
+  bit req_taken;
+  longint offer_end;
+  logic [AW-1:0] taken_addr;
+  longint ack_at;
   bit read_live;
   bit read_error_next;
   longint read_due;
@@ -430,6 +437,8 @@ module rsy_dd_job_tb;
 
   // values of the previous cycle
   bit prev_req;
+  bit prev_ack;
+  bit prev_stop;
   bit prev_enable;
   bit prev_halted;
   bit prev_abort;
@@ -594,29 +603,52 @@ module rsy_dd_job_tb;
     out_done <= 1'b0;
     out_done_resp <= 2'b00;
 
-    // an abort drops the read in flight and the one requested
-    if (regs_abort) begin
-      if (read_live) read_stale = 1'b1;
-      if (job_desc_req) request_stale = 1'b1;
-    end
-
-    // descriptor request and acceptance
+    // The fetch takes a request into its AR register after load_wait cycles, as a
+    // stalled AR channel would, and offers it until it is accepted ack_wait cycles
+    // later. A request not yet taken can be withdrawn, a taken one is always accepted.
     if (job_desc_req && !prev_req) begin
       if (!prev_enable) fail("descriptor read requested while disabled");
       if (prev_halted) fail("descriptor read requested while halted");
       if (abort_live && !regs_abort) fail("descriptor read requested during an abort");
-      ack_wait = (rnd(0, 3) == 0) ? rnd(1, 4) : 0;
+      if (!req_taken)
+        load_wait = (rnd(1, 100) <= stall_percent) ? rnd(1, 40) : ((rnd(0, 3) == 0) ? rnd(1, 4) : 0);
     end
-    if (fetch_desc_ack && job_desc_req) begin
-      longint want = slot_addr(started);
-      if (job_desc_addr_req != AW'(want))
-        fail($sformatf("descriptor %0d read at %h, expected %h", started, job_desc_addr_req, want));
+    if (prev_req && !job_desc_req && !prev_ack) begin
+      if (!prev_stop) fail("descriptor request withdrawn while fetching was allowed");
+      if (req_taken) seen_taken_withdrawn++;
+      else seen_withdraw++;
+    end
+    if (job_desc_req && prev_stop && !prev_ack) fail("descriptor request not withdrawn when fetching stopped");
+    if (job_desc_req && req_taken && job_desc_addr_req != taken_addr)
+      fail("descriptor request made again for another slot while a read was offered");
+    if (job_desc_req && !req_taken && !fetch_desc_ack) begin
+      if (load_wait == 0) begin
+        longint want = slot_addr(started);
+        if (job_desc_addr_req != AW'(want))
+          fail($sformatf("descriptor %0d read at %h, expected %h", started, job_desc_addr_req, want));
+        req_taken = 1'b1;
+        taken_addr = job_desc_addr_req;
+        ack_at = next + ((rnd(0, 3) == 0) ? rnd(1, 4) : 0);
+        if (rnd(1, 100) <= stall_percent) ack_at = next + rnd(1, 30);
+        offer_end = ack_at;
+      end else begin
+        load_wait--;
+      end
+    end
+
+    // an abort drops the read in flight and the one offered
+    if (regs_abort) begin
+      if (read_live) read_stale = 1'b1;
+      if (req_taken || fetch_desc_ack) request_stale = 1'b1;
+    end
+
+    if (fetch_desc_ack) begin
       if (read_live) fail("second descriptor read outstanding");
       read_live = 1'b1;
       read_stale = request_stale;
       request_stale = 1'b0;
       read_index = started;
-      read_data = slot_mem[int'((job_desc_addr_req - AW'(ring_base)) / 64) % (1 << 15)];
+      read_data = slot_mem[int'((taken_addr - AW'(ring_base)) / 64) % (1 << 15)];
       read_due = next + rnd(2, 20);
       read_beat = 0;
       read_error_beat = -1;
@@ -634,9 +666,10 @@ module rsy_dd_job_tb;
           read_error_resp = RSY_DD_RESP_SLVERR;
         end
       end
-    end else if (job_desc_req && !fetch_desc_ack) begin
-      if (ack_wait == 0) fetch_desc_ack <= 1'b1;
-      else ack_wait--;
+    end
+    if (req_taken && ack_at == next) begin
+      fetch_desc_ack <= 1'b1;
+      req_taken = 1'b0;
     end
 
     // descriptor beats
@@ -846,7 +879,8 @@ module rsy_dd_job_tb;
       end
     end
     fetch_rows_idle <= !(run_live && !run_invalid && next <= reads_until);
-    fetch_idle <= !(run_live && !run_invalid && next <= reads_until) && next > table_until;
+    fetch_idle <= !(run_live && !run_invalid && next <= reads_until) && next > table_until
+        && next > offer_end;
     out_writes_idle <= !(run_live && next <= writes_until);
 
     // abort
@@ -891,7 +925,7 @@ module rsy_dd_job_tb;
       enable_at = next;
     end
     if (enable_at != NONE && now == enable_at + 1) begin
-      if (job_abort_done) fail("abort done not cleared when enable rose");
+      if (job_abort_done && prev_enable) fail("abort done not cleared when enable rose");
       enable_at = NONE;
     end
 
@@ -912,6 +946,10 @@ module rsy_dd_job_tb;
     regs_desc_tail <= RSY_DD_DPTR_W'(posted);
 
     prev_req = job_desc_req;
+    prev_ack = fetch_desc_ack;
+    // the job's own reasons to stop fetching, as seen in this cycle
+    prev_stop = !regs_enable || halted || abort_live || regs_abort || regs_ring_write
+        || (out_done && out_done_resp[1]);
     prev_enable = regs_enable;
     prev_halted = halted;
     prev_abort = regs_abort;
@@ -973,6 +1011,7 @@ module rsy_dd_job_tb;
     gap_deadline = NONE;
     pending_done_check = NONE;
     read_end_cycle = NONE;
+    offer_end = -1;
     offer_cycle = NONE;
     done_cycle = NONE;
     abort_cycle = NONE;
@@ -1028,6 +1067,21 @@ module rsy_dd_job_tb;
         stale_percent = 15;
         enable_in_abort_percent = 60;
       end
+      "withdraw": begin
+        start_ring(rnd(1, 3));
+        add_random(100, 10);
+        event_percent = 20;
+        abort_percent = 30;
+        stale_percent = 10;
+        disable_per_mille = 30;
+        stall_percent = 40;
+      end
+      "withdraw_halt": begin
+        start_ring(2);
+        add_random(40, 10);
+        event_percent = 10;
+        stall_percent = 70;
+      end
       "abort_halt": begin
         start_ring(2);
         add_random(20, 20);
@@ -1045,9 +1099,10 @@ module rsy_dd_job_tb;
       fail("unit not idle after reset");
     sw_enable = 1'b1;
 
-    if (test_name == "halt" || test_name == "abort_halt") begin
+    if (test_name == "halt" || test_name == "abort_halt" || test_name == "withdraw_halt") begin
       for (int episode = 0; episode < 8; episode++) begin
         if (test_name == "abort_halt") cut_error_next = 1'b1;
+        else if (test_name == "withdraw_halt") done_error_percent = 100;
         else if (episode % 2 == 0) read_error_next = 1'b1;
         else done_error_percent = 100;
         run_until_finished(20000, 1'b1);
@@ -1075,6 +1130,10 @@ module rsy_dd_job_tb;
       fail("halt test missed a case");
     if (test_name == "abort_enable" && (seen_abort_enabled < 5 || seen_abort_taken == 0))
       fail("abort_enable test missed a case");
+    if (test_name == "withdraw" && (seen_withdraw < 5 || seen_taken_withdrawn == 0))
+      fail("withdraw test missed a case");
+    if (test_name == "withdraw_halt" && (seen_withdraw == 0 || seen_halt_completion < 8))
+      fail("withdraw_halt test missed a case");
     if (test_name == "abort_halt" && (seen_cut_error < 8 || seen_halt_desc < 8))
       fail("abort_halt test missed a case");
     $display("jobs %0d, status OK %0d INVALID %0d RANGE %0d READ_ERROR %0d WRITE_ERROR %0d ABORTED %0d",
@@ -1084,6 +1143,8 @@ module rsy_dd_job_tb;
              seen_abort_kept, seen_abort_taken, seen_abort_late, seen_discard, seen_stale, seen_stale_error);
     $display("aborts ending with ENABLE set %0d, descriptor errors in the abort's cycle %0d",
              seen_abort_enabled, seen_cut_error);
+    $display("descriptor requests withdrawn %0d, and after their AR was offered %0d",
+             seen_withdraw, seen_taken_withdrawn);
     $display("previews %0d, halts desc %0d completion %0d, ring writes %0d, start gaps %0d (longest %0d)",
              seen_preview, seen_halt_desc, seen_halt_completion, seen_ring_write, seen_gap_checks, max_gap);
     if (errors == 0) $display("TEST %s PASS", test_name);
