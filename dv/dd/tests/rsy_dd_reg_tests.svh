@@ -320,7 +320,7 @@ always @(posedge clk) begin
     wait_ring_count = 0;
     wait_out_count = 0;
   end else begin
-    if (u_dut.job_active === 1'b1) busy_count++;
+    if (u_dut.job_active === 1'b1 && u_dut.out_done !== 1'b1) busy_count++;
     if (u_dut.tree_wait_ring === 1'b1) wait_ring_count++;
     if (u_dut.tree_wait_out === 1'b1) wait_out_count++;
   end

@@ -24,6 +24,7 @@ module rsy_dd_regs (
   job_ev_read_error,
   job_ev_write_error,
   job_active,
+  out_done,
   tree_sat_inc,
   tree_wait_ring,
   tree_wait_out,
@@ -100,6 +101,7 @@ module rsy_dd_regs (
   input wire job_ev_read_error;
   input wire job_ev_write_error;
   input wire job_active;
+  input wire out_done;
   input wire [RSY_DD_SAT_INC_W-1:0] tree_sat_inc;
   input wire tree_wait_ring;
   input wire tree_wait_out;
@@ -344,19 +346,8 @@ module rsy_dd_regs (
 
   // 64-bit counters
   wire capture;
-  reg active_q;
 
   assign capture = read_first && mapped;
-
-  // job_active holds for one cycle after the record's B, so each job is counted a
-  // cycle late and that last cycle is left out
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      active_q <= 1'b0;
-    end else begin
-      active_q <= job_active;
-    end
-  end
 
   rsy_dd_regs_counter #(
     .INC_W(OUT_INC_W)
@@ -380,12 +371,14 @@ module rsy_dd_regs (
     .held   (sat_samples_held)
   );
 
+  // out_done comes a cycle after the record's B at the port, and job_active holds
+  // through it, so that cycle is left out
   rsy_dd_regs_counter #(
     .INC_W(1)
   ) u_busy (
     .clk    (clk),
     .rst_n  (rst_n),
-    .inc    (job_active && active_q),
+    .inc    (job_active && !out_done),
     .capture(capture && (word_addr == WA_BUSY_LO)),
     .low    (busy_low),
     .held   (busy_held)

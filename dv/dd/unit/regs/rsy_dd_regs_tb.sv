@@ -67,6 +67,7 @@ module rsy_dd_regs_tb;
   logic job_ev_read_error;
   logic job_ev_write_error;
   logic job_active;
+  logic out_done;
   logic [RSY_DD_SAT_INC_W-1:0] tree_sat_inc;
   logic tree_wait_ring;
   logic tree_wait_out;
@@ -106,6 +107,7 @@ module rsy_dd_regs_tb;
     .job_ev_read_error  (job_ev_read_error),
     .job_ev_write_error (job_ev_write_error),
     .job_active         (job_active),
+    .out_done           (out_done),
     .tree_sat_inc       (tree_sat_inc),
     .tree_wait_ring     (tree_wait_ring),
     .tree_wait_out      (tree_wait_out),
@@ -140,7 +142,6 @@ module rsy_dd_regs_tb;
   logic [31:0] m_read_errors;
   logic [31:0] m_write_errors;
   logic [63:0] m_count[COUNTERS];
-  bit m_active;
 
   logic [15:0] all_offsets[] = '{
     ID, CONFIG, CTRL, STATUS, IRQ_STATUS, IRQ_ENABLE, DESC_BASE_LO, DESC_BASE_HI, DESC_SIZE,
@@ -174,7 +175,6 @@ module rsy_dd_regs_tb;
     m_read_errors = '0;
     m_write_errors = '0;
     for (int index = 0; index < COUNTERS; index++) m_count[index] = '0;
-    m_active = 0;
   endtask
 
   // the model follows every accepted write and every event at the clock edge
@@ -221,9 +221,8 @@ module rsy_dd_regs_tb;
       m_write_errors += job_ev_write_error;
       m_count[C_OUT] += out_wbeat ? SAMPLES_PER_BEAT : 0;
       m_count[C_SAT] += tree_sat_inc;
-      // job_active runs one cycle past the record's B, which BUSY leaves out
-      m_count[C_BUSY] += job_active && m_active;
-      m_active = job_active;
+      // job_active runs through out_done, a cycle past the record's B, which BUSY leaves out
+      m_count[C_BUSY] += job_active && !out_done;
       m_count[C_RING] += tree_wait_ring;
       m_count[C_OUT_WAIT] += tree_wait_out;
     end
@@ -259,6 +258,7 @@ module rsy_dd_regs_tb;
       job_ev_read_error = chance(5);
       job_ev_write_error = chance(5);
       job_active = chance(70);
+      out_done = job_active && chance(10);
       tree_sat_inc = chance(30) ? $urandom_range(SAT_MAX) : 0;
       tree_wait_ring = chance(20);
       tree_wait_out = chance(20);
@@ -276,6 +276,7 @@ module rsy_dd_regs_tb;
     job_ev_read_error = 0;
     job_ev_write_error = 0;
     job_active = 0;
+    out_done = 0;
     tree_sat_inc = 0;
     tree_wait_ring = 0;
     tree_wait_out = 0;
@@ -706,7 +707,7 @@ module rsy_dd_regs_tb;
     read(STATUS, rdata);
   endtask
 
-  // BUSY counts each job from job_start through the cycle before job_active falls
+  // BUSY counts each job from job_start through the record's B, the cycle before out_done
   task automatic test_busy_span();
     logic [31:0] low;
     logic [31:0] high;
@@ -717,7 +718,10 @@ module rsy_dd_regs_tb;
       int span = $urandom_range(1, 30);
       @(negedge clk);
       job_active = 1;
-      repeat (span) @(negedge clk);
+      repeat (span - 1) @(negedge clk);
+      out_done = 1;
+      @(negedge clk);
+      out_done = 0;
       job_active = 0;
       expected += span - 1;
       repeat ($urandom_range(1, 5)) @(negedge clk);
