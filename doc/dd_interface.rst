@@ -518,11 +518,11 @@ Writing 1 to ``CTRL.ABORT`` aborts the engine:
 * ``STATUS.ABORT_DONE`` and ``IRQ_STATUS.ABORT_DONE`` are set once no job is
   running and no read or write is outstanding. Until then the engine neither
   fetches nor starts a job, whatever ENABLE holds.
-* ``STATUS.ABORT_DONE`` is set only while ENABLE is clear. A CTRL write that
-  sets ENABLE or ABORT clears it, and every STATUS read that follows such a
-  write reads it clear until a later abort completes with ENABLE clear. ENABLE
-  set during an abort takes effect when the abort completes, which then sets
-  only ``IRQ_STATUS.ABORT_DONE``.
+* a CTRL write that sets ENABLE clears ``STATUS.ABORT_DONE`` if it is set in
+  the cycle after the write's PREADY cycle, and writing ABORT again clears it.
+  An ENABLE written earlier, while the abort is still in progress, takes
+  effect when the abort completes. ``STATUS.ABORT_DONE`` is then set as
+  usual, and stays set until the next such CTRL write.
 
 Errors
 ======
@@ -1114,6 +1114,10 @@ Registers and job control
      - 1
      - Pulse: 1 written to ``CTRL.ABORT``, in the cycle after the write's
        PREADY cycle
+   * - ``regs_enable_set``
+     - 1
+     - Pulse: 1 written to ``CTRL.ENABLE`` with ``CTRL.ABORT`` 0, in the
+       cycle after the write's PREADY cycle
    * - ``regs_ring_write``
      - 1
      - Pulse: an accepted write to a ring register (base or size)

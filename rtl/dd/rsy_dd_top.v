@@ -93,6 +93,7 @@ module rsy_dd_top (
   // registers
   wire regs_enable;
   wire regs_abort;
+  wire regs_enable_set;
   wire regs_ring_write;
   wire [RSY_DD_AXI_AW-1:0] regs_desc_base;
   wire [RSY_DD_DSIZE_W-1:0] regs_desc_size;
@@ -230,6 +231,7 @@ module rsy_dd_top (
     .out_wbeat          (out_wbeat),
     .regs_enable        (regs_enable),
     .regs_abort         (regs_abort),
+    .regs_enable_set    (regs_enable_set),
     .regs_ring_write    (regs_ring_write),
     .regs_desc_base     (regs_desc_base),
     .regs_desc_size     (regs_desc_size),
@@ -241,6 +243,7 @@ module rsy_dd_top (
     .rst_n              (rst_sync_n),
     .regs_enable        (regs_enable),
     .regs_abort         (regs_abort),
+    .regs_enable_set    (regs_enable_set),
     .regs_ring_write    (regs_ring_write),
     .regs_desc_base     (regs_desc_base),
     .regs_desc_size     (regs_desc_size),

@@ -7,6 +7,7 @@ module rsy_dd_job_chk #(
   input logic rst_n,
   input logic regs_enable,
   input logic regs_abort,
+  input logic regs_enable_set,
   input logic regs_ring_write,
   input logic fetch_desc_ack,
   input logic rtn_desc_valid,
@@ -145,11 +146,16 @@ module rsy_dd_job_chk #(
   // abort and preview
   a_abort_done_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-    job_ev_abort_done |-> job_abort_done == $past(!regs_enable) && !job_active && !job_desc_req
-                          && !desc_out_q);
+    job_ev_abort_done |-> job_abort_done && !job_active && !job_desc_req && !desc_out_q);
 
-  a_abort_done_disabled :
-  assert property (@(posedge clk) disable iff (!rst_n) job_abort_done |-> $past(!regs_enable));
+  // ABORT_DONE is left only by an ENABLE write once it is set, or by the next abort
+  a_abort_done_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_abort_done && (regs_enable_set || regs_abort) |=> !job_abort_done);
+
+  a_abort_done_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_abort_done && !regs_enable_set && !regs_abort |=> job_abort_done);
 
   a_abort_blocks :
   assert property (@(posedge clk) disable iff (!rst_n) abort_busy_q |-> !job_abort_done);
@@ -170,6 +176,7 @@ bind rsy_dd_job rsy_dd_job_chk #(
   .rst_n              (rst_n),
   .regs_enable        (regs_enable),
   .regs_abort         (regs_abort),
+  .regs_enable_set    (regs_enable_set),
   .regs_ring_write    (regs_ring_write),
   .fetch_desc_ack     (fetch_desc_ack),
   .rtn_desc_valid     (rtn_desc_valid),

@@ -17,6 +17,7 @@ module rsy_dd_regs_chk #(
   input logic job_ev_abort_done,
   input logic regs_enable,
   input logic regs_abort,
+  input logic regs_enable_set,
   input logic regs_ring_write,
   input logic [15:0] regs_desc_tail,
   input logic [IRQ_W-1:0] irq_status_q,
@@ -65,6 +66,10 @@ module rsy_dd_regs_chk #(
   a_abort_pulse :
   assert property (@(posedge clk) disable iff (!rst_n)
     regs_abort |-> $past(write_done) && !regs_enable);
+
+  a_enable_set_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    regs_enable_set |-> $past(write_done) && regs_enable && !regs_abort);
 
   a_abort_one_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) regs_abort |=> !regs_abort);

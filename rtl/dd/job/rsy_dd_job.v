@@ -3,6 +3,7 @@ module rsy_dd_job (
   rst_n,
   regs_enable,
   regs_abort,
+  regs_enable_set,
   regs_ring_write,
   regs_desc_base,
   regs_desc_size,
@@ -79,6 +80,7 @@ module rsy_dd_job (
   input wire rst_n;
   input wire regs_enable;
   input wire regs_abort;
+  input wire regs_enable_set;
   input wire regs_ring_write;
   input wire [AW-1:0] regs_desc_base;
   input wire [RSY_DD_DSIZE_W-1:0] regs_desc_size;
@@ -535,16 +537,16 @@ module rsy_dd_job (
       job_busy <= 1'b0;
     end else begin
       job_ev_abort_done <= 1'b0;
-      // STATUS.ABORT_DONE is held only while ENABLE is clear, so an ENABLE written
-      // during the abort leaves only the interrupt bit at its end
+      // an ENABLE write clears ABORT_DONE only once it is set, so one written during
+      // the abort, or in the cycle it completes, leaves it set
       if (regs_abort) begin
         abort_busy_q <= 1'b1;
         job_abort_done <= 1'b0;
       end else if (abort_busy_q && abort_idle) begin
         abort_busy_q <= 1'b0;
-        job_abort_done <= !regs_enable;
+        job_abort_done <= 1'b1;
         job_ev_abort_done <= 1'b1;
-      end else if (regs_enable) begin
+      end else if (regs_enable_set) begin
         job_abort_done <= 1'b0;
       end
 

@@ -31,6 +31,7 @@ module rsy_dd_regs (
   out_wbeat,
   regs_enable,
   regs_abort,
+  regs_enable_set,
   regs_ring_write,
   regs_desc_base,
   regs_desc_size,
@@ -108,6 +109,7 @@ module rsy_dd_regs (
   input wire out_wbeat;
   output wire regs_enable;
   output wire regs_abort;
+  output wire regs_enable_set;
   output wire regs_ring_write;
   output wire [RSY_DD_AXI_AW-1:0] regs_desc_base;
   output wire [RSY_DD_DSIZE_W-1:0] regs_desc_size;
@@ -128,6 +130,7 @@ module rsy_dd_regs (
   // control and ring registers
   reg enable_q;
   reg abort_q;
+  reg enable_set_q;
   reg ring_write_q;
   reg [IRQ_W-1:0] irq_status_q;
   reg [IRQ_W-1:0] irq_enable_q;
@@ -288,6 +291,7 @@ module rsy_dd_regs (
     if (!rst_n) begin
       enable_q     <= 1'b0;
       abort_q      <= 1'b0;
+      enable_set_q <= 1'b0;
       ring_write_q <= 1'b0;
       irq_status_q <= {IRQ_W{1'b0}};
       irq_enable_q <= {IRQ_W{1'b0}};
@@ -297,6 +301,7 @@ module rsy_dd_regs (
       tail_q       <= {RSY_DD_DPTR_W{1'b0}};
     end else begin
       abort_q      <= write_ctrl && apb_pwdata[RSY_DD_CTRL_ABORT];
+      enable_set_q <= write_ctrl && apb_pwdata[RSY_DD_CTRL_ENABLE] && !apb_pwdata[RSY_DD_CTRL_ABORT];
       ring_write_q <= write_ring;
       irq_status_q <= (irq_status_q & ~irq_clear) | irq_events;
 
@@ -408,6 +413,7 @@ module rsy_dd_regs (
 
   assign regs_enable     = enable_q;
   assign regs_abort      = abort_q;
+  assign regs_enable_set = enable_set_q;
   assign regs_ring_write = ring_write_q;
   assign regs_desc_base  = {base_hi_q, base_lo_q, {RSY_DD_ALIGN_SHIFT{1'b0}}};
   assign regs_desc_size  = size_q;

@@ -48,6 +48,7 @@ module rsy_dd_job_tb;
   // unit ports
   logic regs_enable;
   logic regs_abort;
+  logic regs_enable_set;
   logic regs_ring_write;
   logic [AW-1:0] regs_desc_base;
   logic [RSY_DD_DSIZE_W-1:0] regs_desc_size;
@@ -112,6 +113,7 @@ module rsy_dd_job_tb;
     .rst_n              (rst_n),
     .regs_enable        (regs_enable),
     .regs_abort         (regs_abort),
+    .regs_enable_set    (regs_enable_set),
     .regs_ring_write    (regs_ring_write),
     .regs_desc_base     (regs_desc_base),
     .regs_desc_size     (regs_desc_size),
@@ -368,6 +370,7 @@ module rsy_dd_job_tb;
   int seen_stale_error;
   int seen_cut_error;
   int seen_abort_enabled;
+  int seen_rewrite_clear;
   int seen_withdraw;
   int seen_taken_withdrawn;
   int seen_halt_desc;
@@ -429,7 +432,7 @@ module rsy_dd_job_tb;
   longint abort_at;
   int idle_run;
   longint reenable_at;
-  longint enable_at;
+  longint rewrite_at;
   longint disable_until;
   bit expect_discard;
   longint gap_deadline;
@@ -444,6 +447,7 @@ module rsy_dd_job_tb;
   bit prev_abort;
   bit prev_ring_write;
   bit prev_abort_done;
+  bit prev_enable_set;
   bit prev_idle;
   bit prev_halt_desc;
   bit prev_halt_completion;
@@ -891,17 +895,18 @@ module rsy_dd_job_tb;
       read_end_ok = 1'b0;
       idle_run = 0;
     end
-    // STATUS.ABORT_DONE is set at the abort's end only with ENABLE clear, and held until
-    // ENABLE is set or the next abort
+    // STATUS.ABORT_DONE is set at the abort's end, whatever ENABLE holds, and cleared by an
+    // ENABLE write once set, or by the next abort
     if (abort_live) begin
       if (job_ev_abort_done) begin
-        if (job_abort_done != !prev_enable)
-          fail($sformatf("STATUS.ABORT_DONE %b at the abort's end with ENABLE %b", job_abort_done,
-                         prev_enable));
+        if (!job_abort_done) fail("STATUS.ABORT_DONE not set at the abort's end");
         if (!prev_idle) fail("abort done while a job, a read or a write was outstanding");
-        if (prev_enable) seen_abort_enabled++;
         abort_live = 1'b0;
         if (!sw_enable) reenable_at = next + rnd(0, 20);
+        else begin
+          seen_abort_enabled++;
+          rewrite_at = next + rnd(1, 20);
+        end
       end else if (!regs_abort) begin
         idle_run = idle_now ? idle_run + 1 : 0;
         if (idle_run > 3) fail("abort not done with everything idle");
@@ -910,9 +915,12 @@ module rsy_dd_job_tb;
       fail("stray abort done event");
     end
     if (job_abort_done && !prev_abort_done && !job_ev_abort_done) fail("abort done set without its event");
-    if (job_abort_done && prev_enable) fail("STATUS.ABORT_DONE set with ENABLE set");
-    if (prev_abort_done && !job_abort_done && !prev_enable && !prev_abort)
-      fail("STATUS.ABORT_DONE cleared with ENABLE clear and no abort");
+    if (prev_abort_done && !job_abort_done && !prev_enable_set && !prev_abort)
+      fail("STATUS.ABORT_DONE cleared with no ENABLE write and no abort");
+    if (prev_abort_done && prev_enable_set && job_abort_done)
+      fail("STATUS.ABORT_DONE not cleared by an ENABLE write");
+    if (prev_abort_done && prev_enable_set && !job_abort_done && abort_at == NONE && prev_enable)
+      seen_rewrite_clear++;
     if (abort_at == next && !abort_live) begin
       regs_abort <= 1'b1;
       sw_enable = 1'b0;
@@ -922,17 +930,15 @@ module rsy_dd_job_tb;
     if (reenable_at == next) begin
       sw_enable = 1'b1;
       reenable_at = NONE;
-      enable_at = next;
-    end
-    if (enable_at != NONE && now == enable_at + 1) begin
-      if (job_abort_done && prev_enable) fail("abort done not cleared when enable rose");
-      enable_at = NONE;
     end
 
     // enable dropped for a while now and then
     if (disable_until == NONE && sw_enable && !abort_live && rnd(1, 1000) <= disable_per_mille)
       disable_until = next + rnd(5, 60);
     if (disable_until != NONE && next >= disable_until) disable_until = NONE;
+    // every rise of ENABLE is a CTRL write, and ENABLE is now and then written again
+    regs_enable_set <= sw_enable && disable_until == NONE && (!regs_enable || rewrite_at == next);
+    if (rewrite_at == next) rewrite_at = NONE;
     regs_enable <= sw_enable && disable_until == NONE;
 
     // ring rewrite and descriptor posting
@@ -955,6 +961,7 @@ module rsy_dd_job_tb;
     prev_abort = regs_abort;
     prev_ring_write = regs_ring_write;
     prev_abort_done = job_abort_done;
+    prev_enable_set = regs_enable_set;
     prev_idle = idle_now;
     prev_halt_desc = job_halt_desc;
     prev_halt_completion = job_halt_completion;
@@ -1006,7 +1013,7 @@ module rsy_dd_job_tb;
     cyc = 0;
     abort_at = NONE;
     reenable_at = NONE;
-    enable_at = NONE;
+    rewrite_at = NONE;
     disable_until = NONE;
     gap_deadline = NONE;
     pending_done_check = NONE;
@@ -1017,6 +1024,7 @@ module rsy_dd_job_tb;
     abort_cycle = NONE;
     regs_enable = 1'b0;
     regs_abort = 1'b0;
+    regs_enable_set = 1'b0;
     regs_ring_write = 1'b0;
     regs_desc_tail = '0;
     fetch_desc_ack = 1'b0;
@@ -1128,7 +1136,8 @@ module rsy_dd_job_tb;
       fail("abort test missed a case");
     if (test_name == "halt" && (seen_halt_desc == 0 || seen_halt_completion == 0 || seen_ring_write == 0))
       fail("halt test missed a case");
-    if (test_name == "abort_enable" && (seen_abort_enabled < 5 || seen_abort_taken == 0))
+    if (test_name == "abort_enable" && (seen_abort_enabled < 5 || seen_rewrite_clear < 5
+        || seen_abort_taken == 0))
       fail("abort_enable test missed a case");
     if (test_name == "withdraw" && (seen_withdraw < 5 || seen_taken_withdrawn == 0))
       fail("withdraw test missed a case");
@@ -1141,8 +1150,9 @@ module rsy_dd_job_tb;
              seen_status[5]);
     $display("aborts kept %0d taken %0d late %0d, discards %0d, stale reads %0d (%0d with errors)",
              seen_abort_kept, seen_abort_taken, seen_abort_late, seen_discard, seen_stale, seen_stale_error);
-    $display("aborts ending with ENABLE set %0d, descriptor errors in the abort's cycle %0d",
-             seen_abort_enabled, seen_cut_error);
+    $display("aborts ending with ENABLE set %0d, ABORT_DONE cleared by ENABLE written again %0d",
+             seen_abort_enabled, seen_rewrite_clear);
+    $display("descriptor errors in the abort's cycle %0d", seen_cut_error);
     $display("descriptor requests withdrawn %0d, and after their AR was offered %0d",
              seen_withdraw, seen_taken_withdrawn);
     $display("previews %0d, halts desc %0d completion %0d, ring writes %0d, start gaps %0d (longest %0d)",

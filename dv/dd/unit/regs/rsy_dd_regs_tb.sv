@@ -74,6 +74,7 @@ module rsy_dd_regs_tb;
   logic out_wbeat;
   logic regs_enable;
   logic regs_abort;
+  logic regs_enable_set;
   logic regs_ring_write;
   logic [39:0] regs_desc_base;
   logic [3:0] regs_desc_size;
@@ -114,6 +115,7 @@ module rsy_dd_regs_tb;
     .out_wbeat          (out_wbeat),
     .regs_enable        (regs_enable),
     .regs_abort         (regs_abort),
+    .regs_enable_set    (regs_enable_set),
     .regs_ring_write    (regs_ring_write),
     .regs_desc_base     (regs_desc_base),
     .regs_desc_size     (regs_desc_size),
@@ -137,6 +139,7 @@ module rsy_dd_regs_tb;
   logic [3:0] m_size;
   logic [15:0] m_tail;
   bit m_abort_pulse;
+  bit m_enable_set_pulse;
   bit m_ring_pulse;
   logic [31:0] m_jobs;
   logic [31:0] m_read_errors;
@@ -170,6 +173,7 @@ module rsy_dd_regs_tb;
     m_size = 4'd1;
     m_tail = '0;
     m_abort_pulse = 0;
+    m_enable_set_pulse = 0;
     m_ring_pulse = 0;
     m_jobs = '0;
     m_read_errors = '0;
@@ -185,6 +189,7 @@ module rsy_dd_regs_tb;
       logic [3:0] clear;
       clear = '0;
       m_abort_pulse = 0;
+      m_enable_set_pulse = 0;
       m_ring_pulse = 0;
       cycle++;
       if (apb_psel && apb_penable && apb_pready && apb_pwrite && !apb_pslverr) begin
@@ -192,6 +197,7 @@ module rsy_dd_regs_tb;
           CTRL: begin
             m_abort_pulse = apb_pwdata[1];
             m_enable = apb_pwdata[0] && !apb_pwdata[1];
+            m_enable_set_pulse = m_enable;
           end
           IRQ_STATUS: clear = apb_pwdata[3:0];
           IRQ_ENABLE: m_irq_enable = apb_pwdata[3:0];
@@ -233,6 +239,7 @@ module rsy_dd_regs_tb;
     if (rst_n === 1'b1) begin
       if (regs_enable !== m_enable) fail("regs_enable differs from CTRL.ENABLE");
       if (regs_abort !== m_abort_pulse) fail("regs_abort differs from the abort write");
+      if (regs_enable_set !== m_enable_set_pulse) fail("regs_enable_set differs from the ENABLE write");
       if (regs_ring_write !== m_ring_pulse) fail("regs_ring_write differs from the ring write");
       if (regs_desc_base !== {m_base_hi, m_base_lo}) fail("regs_desc_base differs");
       if (regs_desc_size !== m_size) fail("regs_desc_size differs");
