@@ -580,11 +580,10 @@ Every register is 32 bits wide. Every APB access has one wait state:
 is still open when the synchronized reset is released, because its setup phase
 or part of its access phase fell in reset, is decoded from the held APB inputs
 and has two wait states, with ``apb_pready`` high in the third cycle after the
-release. An access to an
-address that is not in the table, a write to a read-only register, a write to
-``DESC_BASE_LO``, ``DESC_BASE_HI`` or ``DESC_SIZE`` while the engine is not
-idle, and a ``DESC_SIZE`` value out of range complete with PSLVERR, read as 0
-and change nothing.
+release. An access to an address that is not in the table, a write to a
+read-only register, a write to ``DESC_BASE_LO``, ``DESC_BASE_HI`` or
+``DESC_SIZE`` while the engine is not idle, and a ``DESC_SIZE`` value out of
+range complete with PSLVERR, read as 0 and change nothing.
 
 .. list-table::
    :header-rows: 1
@@ -696,8 +695,9 @@ and change nothing.
 ``STATUS.BUSY`` is set while a job is running, while any read or write is
 outstanding, and while a descriptor is validated, which ends within 8 cycles of
 its last beat. A held descriptor with Table set keeps BUSY set from its
-validation until its first table burst has returned. ``STATUS.IDLE`` is set when ENABLE is clear and BUSY is clear.
-The STATUS halt bits stay set until cleared by a ring register write.
+validation until its first table burst has returned. ``STATUS.IDLE`` is set
+when ENABLE is clear and BUSY is clear. The STATUS halt bits stay set until
+cleared by a ring register write.
 
 ``IRQ_STATUS`` bits are set by their events and cleared by writing 1. When an
 event and a clearing write meet in one cycle, the bit stays set. ``irq`` is
