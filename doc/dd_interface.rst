@@ -494,6 +494,13 @@ Controls
 ``CTRL.ENABLE`` gates descriptor fetch and job start. A running job completes
 when ENABLE is cleared.
 
+A descriptor read whose AR has not been offered is withdrawn when ENABLE is
+cleared, when ABORT is written and when the ring halts. No descriptor AR is
+first offered later than two cycles after the PREADY cycle of that CTRL write,
+or two cycles after the completion B that halts the ring. A descriptor AR
+offered by then is completed, and its descriptor is validated and held as
+usual (after an abort it is dropped when it returns).
+
 Writing 1 to ``CTRL.ABORT`` aborts the engine:
 
 * ENABLE is cleared.
@@ -504,12 +511,19 @@ Writing 1 to ``CTRL.ABORT`` aborts the engine:
   offered later completes with status ABORTED.
 * a held descriptor is discarded and the fetch pointer is set back to it, so
   fetching resumes there when the ring is enabled again. A descriptor read
-  still outstanding is dropped when it returns, with its response. A table
-  read of a discarded descriptor is dropped when it returns.
+  still outstanding is dropped when it returns, with its response. A
+  descriptor read is still outstanding if its last R beat comes in cycle P or
+  later. One whose last beat came earlier has returned, so an error response
+  on it halts the ring. A table read of a discarded descriptor is dropped
+  when it returns.
 * ``STATUS.ABORT_DONE`` and ``IRQ_STATUS.ABORT_DONE`` are set once no job is
   running and no read or write is outstanding. Until then the engine neither
-  fetches nor starts a job, whatever ENABLE holds. Setting ENABLE or writing
-  ABORT again clears ``STATUS.ABORT_DONE``.
+  fetches nor starts a job, whatever ENABLE holds.
+* a CTRL write that sets ENABLE clears ``STATUS.ABORT_DONE`` if it is set in
+  the cycle after the write's PREADY cycle, and writing ABORT again clears it.
+  An ENABLE written earlier, while the abort is still in progress, takes
+  effect when the abort completes. ``STATUS.ABORT_DONE`` is then set as
+  usual, and stays set until the next such CTRL write.
 
 Errors
 ======
@@ -562,12 +576,15 @@ descriptors again from index 0 and setting ENABLE.
 Registers
 =========
 
-Every register is 32 bits wide. Every APB access has exactly one wait state:
-``apb_pready`` is high in the second cycle of the access phase. An access to an
-address that is not in the table, a write to a read-only register, a write to
-``DESC_BASE_LO``, ``DESC_BASE_HI`` or ``DESC_SIZE`` while the engine is not
-idle, and a ``DESC_SIZE`` value out of range complete with PSLVERR, read as 0
-and change nothing.
+Every register is 32 bits wide. Every APB access has one wait state:
+``apb_pready`` is high in the second cycle of the access phase. An access that
+is still open when the synchronized reset is released, because its setup phase
+or part of its access phase fell in reset, is decoded from the held APB inputs
+and has two wait states, with ``apb_pready`` high in the third cycle after the
+release. An access to an address that is not in the table, a write to a
+read-only register, a write to ``DESC_BASE_LO``, ``DESC_BASE_HI`` or
+``DESC_SIZE`` while the engine is not idle, and a ``DESC_SIZE`` value out of
+range complete with PSLVERR, read as 0 and change nothing.
 
 .. list-table::
    :header-rows: 1
@@ -678,8 +695,10 @@ and change nothing.
 
 ``STATUS.BUSY`` is set while a job is running, while any read or write is
 outstanding, and while a descriptor is validated, which ends within 8 cycles of
-its last beat. ``STATUS.IDLE`` is set when ENABLE is clear and BUSY is clear.
-The STATUS halt bits stay set until cleared by a ring register write.
+its last beat. A held descriptor with Table set keeps BUSY set from its
+validation until its first table burst has returned. ``STATUS.IDLE`` is set
+when ENABLE is clear and BUSY is clear. The STATUS halt bits stay set until
+cleared by a ring register write.
 
 ``IRQ_STATUS`` bits are set by their events and cleared by writing 1. When an
 event and a clearing write meet in one cycle, the bit stays set. ``irq`` is
@@ -692,7 +711,8 @@ bits. ``DESC_TAIL`` can be written at any time.
 Counters of 64 bits wrap. A read of a LO half captures the HI half of the same
 counter into a holding register, and a read of the HI half returns the held
 value, so a LO read followed by a HI read is coherent. A job is running from
-its start to its completion record's B response.
+its start to its completion record's B response, and ``BUSY`` counts both of
+those cycles and every cycle between them.
 
 Software sees the register map in ``sw/rsy_dd_regs.h``.
 
@@ -841,7 +861,10 @@ passes every beat with ARID 64 back.
    * - ``job_desc_req``, ``fetch_desc_ack``
      - 1, 1
      - Request and acceptance (``axi_arvalid`` and ``axi_arready`` both high
-       with ARID 64)
+       with ARID 64). The request is withdrawn without acceptance in the cycle
+       after fetching stops. An AR already offered is still accepted, so the
+       acceptance can come without the request, and a request made again for
+       the same slot meanwhile is answered by that read
    * - ``job_desc_addr_req``
      - 40
      - Descriptor address
@@ -1035,7 +1058,9 @@ Job end
      - No row burst and no table burst of the running job is outstanding
    * - ``fetch_idle``
      - 1
-     - No read of any kind is outstanding, descriptor reads excepted
+     - No read of any kind is outstanding, descriptor reads excepted, no
+       held table descriptor waits for its first table burst to be requested,
+       and no AR is offered
    * - ``out_write_error``
      - 1
      - Pulse: an output B returned an error response
@@ -1096,6 +1121,10 @@ Registers and job control
      - 1
      - Pulse: 1 written to ``CTRL.ABORT``, in the cycle after the write's
        PREADY cycle
+   * - ``regs_enable_set``
+     - 1
+     - Pulse: 1 written to ``CTRL.ENABLE`` with ``CTRL.ABORT`` 0, in the
+       cycle after the write's PREADY cycle
    * - ``regs_ring_write``
      - 1
      - Pulse: an accepted write to a ring register (base or size)

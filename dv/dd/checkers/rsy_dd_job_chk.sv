@@ -7,9 +7,11 @@ module rsy_dd_job_chk #(
   input logic rst_n,
   input logic regs_enable,
   input logic regs_abort,
+  input logic regs_enable_set,
   input logic regs_ring_write,
   input logic fetch_desc_ack,
   input logic rtn_desc_valid,
+  input logic rtn_desc_last,
   input logic out_record_offer,
   input logic out_done,
   input logic [PTR_W-1:0] job_head,
@@ -19,6 +21,7 @@ module rsy_dd_job_chk #(
   input logic job_halt_completion,
   input logic job_ev_done,
   input logic job_ev_error,
+  input logic job_ev_halt,
   input logic job_ev_read_error,
   input logic job_ev_write_error,
   input logic job_ev_abort_done,
@@ -34,6 +37,9 @@ module rsy_dd_job_chk #(
   input logic [PTR_W-1:0] fetch_ptr_q,
   input logic held_q,
   input logic desc_out_q,
+  input logic desc_stop,
+  input logic stale_q,
+  input logic read_bad,
   input logic record_q,
   input logic abort_busy_q
 );
@@ -45,16 +51,27 @@ module rsy_dd_job_chk #(
   // descriptor read handshake
   a_req_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    job_desc_req && !fetch_desc_ack |=> job_desc_req && $stable(job_desc_addr_req));
+    job_desc_req && !fetch_desc_ack && !desc_stop |=> job_desc_req && $stable(job_desc_addr_req));
 
-  a_ack_req :
-  assert property (@(posedge clk) disable iff (!rst_n) fetch_desc_ack |-> job_desc_req);
+  // a request not yet offered is withdrawn when fetching stops, and an AR offered
+  // before may still be accepted afterwards
+  a_req_withdrawn :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_stop |=> !job_desc_req);
+
+  a_ack_one_read :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_desc_ack |-> !desc_out_q);
 
   a_one_read :
   assert property (@(posedge clk) disable iff (!rst_n) job_desc_req |-> !desc_out_q);
 
   a_beat_read :
   assert property (@(posedge clk) disable iff (!rst_n) rtn_desc_valid |-> desc_out_q);
+
+  // an error read that was not cut off by an earlier abort halts the ring
+  a_error_halts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rtn_desc_valid && rtn_desc_last && read_bad && !stale_q && !regs_ring_write
+        |=> job_halt_desc && job_ev_halt);
 
   a_req_address :
   assert property (@(posedge clk) disable iff (!rst_n) job_desc_req |-> job_desc_addr_req[5:0] == 6'd0);
@@ -131,6 +148,15 @@ module rsy_dd_job_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     job_ev_abort_done |-> job_abort_done && !job_active && !job_desc_req && !desc_out_q);
 
+  // ABORT_DONE is left only by an ENABLE write once it is set, or by the next abort
+  a_abort_done_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_abort_done && (regs_enable_set || regs_abort) |=> !job_abort_done);
+
+  a_abort_done_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_abort_done && !regs_enable_set && !regs_abort |=> job_abort_done);
+
   a_abort_blocks :
   assert property (@(posedge clk) disable iff (!rst_n) abort_busy_q |-> !job_abort_done);
 
@@ -150,9 +176,11 @@ bind rsy_dd_job rsy_dd_job_chk #(
   .rst_n              (rst_n),
   .regs_enable        (regs_enable),
   .regs_abort         (regs_abort),
+  .regs_enable_set    (regs_enable_set),
   .regs_ring_write    (regs_ring_write),
   .fetch_desc_ack     (fetch_desc_ack),
   .rtn_desc_valid     (rtn_desc_valid),
+  .rtn_desc_last      (rtn_desc_last),
   .out_record_offer   (out_record_offer),
   .out_done           (out_done),
   .job_head           (job_head),
@@ -162,6 +190,7 @@ bind rsy_dd_job rsy_dd_job_chk #(
   .job_halt_completion(job_halt_completion),
   .job_ev_done        (job_ev_done),
   .job_ev_error       (job_ev_error),
+  .job_ev_halt        (job_ev_halt),
   .job_ev_read_error  (job_ev_read_error),
   .job_ev_write_error (job_ev_write_error),
   .job_ev_abort_done  (job_ev_abort_done),
@@ -177,6 +206,9 @@ bind rsy_dd_job rsy_dd_job_chk #(
   .fetch_ptr_q        (fetch_ptr_q),
   .held_q             (held_q),
   .desc_out_q         (desc_out_q),
+  .desc_stop          (desc_stop),
+  .stale_q            (stale_q),
+  .read_bad           (read_bad),
   .record_q           (record_q),
   .abort_busy_q       (abort_busy_q)
 );

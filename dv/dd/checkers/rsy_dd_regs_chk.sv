@@ -17,6 +17,7 @@ module rsy_dd_regs_chk #(
   input logic job_ev_abort_done,
   input logic regs_enable,
   input logic regs_abort,
+  input logic regs_enable_set,
   input logic regs_ring_write,
   input logic [15:0] regs_desc_tail,
   input logic [IRQ_W-1:0] irq_status_q,
@@ -41,10 +42,14 @@ module rsy_dd_regs_chk #(
   a_irq_reset :
   assert property (@(posedge clk) first_edge_done && !rst_n |-> !irq);
 
-  // exactly one wait state
+  // one wait state, two for an access already open when reset is released
   a_one_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
-    apb_psel && apb_penable && !apb_pready |=> apb_pready);
+    rst_n && apb_psel && apb_penable && $past(apb_psel && !apb_penable && rst_n) |=> apb_pready);
+
+  a_two_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && apb_psel && apb_penable && !$past(rst_n) |=> !apb_pready ##1 apb_pready);
 
   a_ready_in_access :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -61,6 +66,10 @@ module rsy_dd_regs_chk #(
   a_abort_pulse :
   assert property (@(posedge clk) disable iff (!rst_n)
     regs_abort |-> $past(write_done) && !regs_enable);
+
+  a_enable_set_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    regs_enable_set |-> $past(write_done) && regs_enable && !regs_abort);
 
   a_abort_one_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) regs_abort |=> !regs_abort);

@@ -320,7 +320,7 @@ always @(posedge clk) begin
     wait_ring_count = 0;
     wait_out_count = 0;
   end else begin
-    if (u_dut.job_active === 1'b1) busy_count++;
+    if (u_dut.job_active === 1'b1 && u_dut.out_done !== 1'b1) busy_count++;
     if (u_dut.tree_wait_ring === 1'b1) wait_ring_count++;
     if (u_dut.tree_wait_out === 1'b1) wait_out_count++;
   end
@@ -1711,6 +1711,7 @@ task automatic test_apb_in_reset();
     require(done, $sformatf("the APB %0s started in reset did not complete within 40 cycles of the release",
                             write ? "write" : "read"));
     wait (done);
+    @(negedge clk);
     apb.expect_one_wait = 1;
     require(!slverr, $sformatf("the APB %0s started in reset returned PSLVERR",
                                write ? "write" : "read"));

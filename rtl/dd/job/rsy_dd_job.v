@@ -3,6 +3,7 @@ module rsy_dd_job (
   rst_n,
   regs_enable,
   regs_abort,
+  regs_enable_set,
   regs_ring_write,
   regs_desc_base,
   regs_desc_size,
@@ -79,6 +80,7 @@ module rsy_dd_job (
   input wire rst_n;
   input wire regs_enable;
   input wire regs_abort;
+  input wire regs_enable_set;
   input wire regs_ring_write;
   input wire [AW-1:0] regs_desc_base;
   input wire [RSY_DD_DSIZE_W-1:0] regs_desc_size;
@@ -157,9 +159,8 @@ module rsy_dd_job (
   reg write_flag_q;
   reg record_q;
 
-  // abort and enable
+  // abort
   reg abort_busy_q;
-  reg enable_q;
 
   // the reserved words and bits of a descriptor are ignored
   /* verilator lint_off UNUSEDSIGNAL */
@@ -187,6 +188,7 @@ module rsy_dd_job (
   wire [PTR_W-1:0] size_mask;
   wire [AW-1:0] fetch_addr;
   wire fetch_go;
+  wire desc_stop;
   wire beat_drop;
   wire beat_take;
   wire read_end;
@@ -238,6 +240,11 @@ module rsy_dd_job (
       && (fetch_ptr_q != regs_desc_tail) && !prep_q && !job_desc_req && !desc_out_q && !check_busy
       && !held_q;
 
+  // A request whose AR has not been offered is withdrawn when fetching stops. One
+  // already offered is still accepted, even after a withdrawal, and a request made
+  // again for the same slot meanwhile is answered by that read.
+  assign desc_stop = !regs_enable || halted || abort_busy_q || ctrl_event || done_error;
+
   // the slot is masked a cycle ahead of the address add
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -253,23 +260,26 @@ module rsy_dd_job (
         slot_q <= fetch_ptr_q & size_mask;
       end
 
-      if (prep_q && regs_enable && !ctrl_event) begin
+      if (prep_q && !desc_stop && !desc_out_q && !fetch_desc_ack) begin
         job_desc_req <= 1'b1;
         job_desc_addr_req <= fetch_addr;
       end else if (fetch_desc_ack) begin
         job_desc_req <= 1'b0;
+      end else if (desc_stop) begin
+        job_desc_req <= 1'b0;
       end
 
-      if (job_desc_req && fetch_desc_ack) begin
+      if (fetch_desc_ack) begin
         desc_out_q <= 1'b1;
       end else if (read_end) begin
         desc_out_q <= 1'b0;
       end
 
-      // a read cut off by an abort still returns, and its beats are dropped
-      if (read_end) begin
+      // every descriptor read still to return when an abort is written is dropped,
+      // and none is left once the abort completes
+      if (read_end || (abort_busy_q && abort_idle)) begin
         stale_q <= 1'b0;
-      end else if (ctrl_event && (job_desc_req || desc_out_q)) begin
+      end else if (regs_abort) begin
         stale_q <= 1'b1;
       end
     end
@@ -283,7 +293,9 @@ module rsy_dd_job (
   assign read_bad = beat_error_q || (rtn_desc_resp == RSY_DD_RESP_SLVERR)
       || (rtn_desc_resp == RSY_DD_RESP_DECERR);
   assign read_ok = read_end && !beat_drop && !read_bad;
-  assign read_fail = read_end && !beat_drop && read_bad;
+  // an abort in the cycle of the last beat drops the data but not the error, as the
+  // read had returned at the port before the write's PREADY
+  assign read_fail = read_end && !stale_q && read_bad;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -520,13 +532,13 @@ module rsy_dd_job (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       abort_busy_q <= 1'b0;
-      enable_q <= 1'b0;
       job_abort_done <= 1'b0;
       job_ev_abort_done <= 1'b0;
       job_busy <= 1'b0;
     end else begin
-      enable_q <= regs_enable;
       job_ev_abort_done <= 1'b0;
+      // an ENABLE write clears ABORT_DONE only once it is set, so one written during
+      // the abort, or in the cycle it completes, leaves it set
       if (regs_abort) begin
         abort_busy_q <= 1'b1;
         job_abort_done <= 1'b0;
@@ -534,7 +546,7 @@ module rsy_dd_job (
         abort_busy_q <= 1'b0;
         job_abort_done <= 1'b1;
         job_ev_abort_done <= 1'b1;
-      end else if (regs_enable && !enable_q) begin
+      end else if (regs_enable_set) begin
         job_abort_done <= 1'b0;
       end
 

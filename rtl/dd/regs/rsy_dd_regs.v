@@ -24,12 +24,14 @@ module rsy_dd_regs (
   job_ev_read_error,
   job_ev_write_error,
   job_active,
+  out_done,
   tree_sat_inc,
   tree_wait_ring,
   tree_wait_out,
   out_wbeat,
   regs_enable,
   regs_abort,
+  regs_enable_set,
   regs_ring_write,
   regs_desc_base,
   regs_desc_size,
@@ -100,12 +102,14 @@ module rsy_dd_regs (
   input wire job_ev_read_error;
   input wire job_ev_write_error;
   input wire job_active;
+  input wire out_done;
   input wire [RSY_DD_SAT_INC_W-1:0] tree_sat_inc;
   input wire tree_wait_ring;
   input wire tree_wait_out;
   input wire out_wbeat;
   output wire regs_enable;
   output wire regs_abort;
+  output wire regs_enable_set;
   output wire regs_ring_write;
   output wire [RSY_DD_AXI_AW-1:0] regs_desc_base;
   output wire [RSY_DD_DSIZE_W-1:0] regs_desc_size;
@@ -116,6 +120,8 @@ module rsy_dd_regs (
   reg pslverr_q;
   reg [31:0] prdata_q;
   reg [RSY_DD_APB_AW-1:2] paddr_q;
+  reg addr_held_q;
+  wire addr_take;
   wire access_first;
   wire read_first;
   wire write_fire;
@@ -124,6 +130,7 @@ module rsy_dd_regs (
   // control and ring registers
   reg enable_q;
   reg abort_q;
+  reg enable_set_q;
   reg ring_write_q;
   reg [IRQ_W-1:0] irq_status_q;
   reg [IRQ_W-1:0] irq_enable_q;
@@ -159,18 +166,27 @@ module rsy_dd_regs (
   wire size_range_error;
   wire access_error;
 
-  assign access_first = apb_psel && apb_penable && !pready_q;
+  assign addr_take = apb_psel && (!apb_penable || !addr_held_q);
+  assign access_first = apb_psel && apb_penable && !pready_q && addr_held_q;
   assign read_first = access_first && !apb_pwrite;
   assign write_fire = pready_q && apb_psel && apb_penable && apb_pwrite && !pslverr_q;
   assign word_addr = paddr_q[15:2];
 
   // The address is taken in the setup phase, which APB holds for one cycle before
   // every access phase, so the input delay of PADDR stays off the read mux.
+  // An access whose setup phase was lost to reset takes it in its first access
+  // cycle instead, from the port that APB holds stable, and answers a cycle later.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       paddr_q <= {(RSY_DD_APB_AW - 2) {1'b0}};
-    end else if (apb_psel && !apb_penable) begin
-      paddr_q <= apb_paddr[RSY_DD_APB_AW-1:2];
+      addr_held_q <= 1'b0;
+    end else begin
+      if (addr_take) begin
+        paddr_q <= apb_paddr[RSY_DD_APB_AW-1:2];
+        addr_held_q <= 1'b1;
+      end else if (pready_q) begin
+        addr_held_q <= 1'b0;
+      end
     end
   end
 
@@ -242,7 +258,7 @@ module rsy_dd_regs (
   assign access_error = !mapped
       || (apb_pwrite && (!writable || (ring_register && !idle) || size_range_error));
 
-  // response, one wait state
+  // response, one wait state, two for an access open across reset
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pready_q  <= 1'b0;
@@ -275,6 +291,7 @@ module rsy_dd_regs (
     if (!rst_n) begin
       enable_q     <= 1'b0;
       abort_q      <= 1'b0;
+      enable_set_q <= 1'b0;
       ring_write_q <= 1'b0;
       irq_status_q <= {IRQ_W{1'b0}};
       irq_enable_q <= {IRQ_W{1'b0}};
@@ -284,6 +301,7 @@ module rsy_dd_regs (
       tail_q       <= {RSY_DD_DPTR_W{1'b0}};
     end else begin
       abort_q      <= write_ctrl && apb_pwdata[RSY_DD_CTRL_ABORT];
+      enable_set_q <= write_ctrl && apb_pwdata[RSY_DD_CTRL_ENABLE] && !apb_pwdata[RSY_DD_CTRL_ABORT];
       ring_write_q <= write_ring;
       irq_status_q <= (irq_status_q & ~irq_clear) | irq_events;
 
@@ -358,12 +376,14 @@ module rsy_dd_regs (
     .held   (sat_samples_held)
   );
 
+  // out_done comes a cycle after the record's B at the port, and job_active holds
+  // through it, so that cycle is left out
   rsy_dd_regs_counter #(
     .INC_W(1)
   ) u_busy (
     .clk    (clk),
     .rst_n  (rst_n),
-    .inc    (job_active),
+    .inc    (job_active && !out_done),
     .capture(capture && (word_addr == WA_BUSY_LO)),
     .low    (busy_low),
     .held   (busy_held)
@@ -393,6 +413,7 @@ module rsy_dd_regs (
 
   assign regs_enable     = enable_q;
   assign regs_abort      = abort_q;
+  assign regs_enable_set = enable_set_q;
   assign regs_ring_write = ring_write_q;
   assign regs_desc_base  = {base_hi_q, base_lo_q, {RSY_DD_ALIGN_SHIFT{1'b0}}};
   assign regs_desc_size  = size_q;

@@ -48,6 +48,7 @@ module rsy_dd_job_tb;
   // unit ports
   logic regs_enable;
   logic regs_abort;
+  logic regs_enable_set;
   logic regs_ring_write;
   logic [AW-1:0] regs_desc_base;
   logic [RSY_DD_DSIZE_W-1:0] regs_desc_size;
@@ -112,6 +113,7 @@ module rsy_dd_job_tb;
     .rst_n              (rst_n),
     .regs_enable        (regs_enable),
     .regs_abort         (regs_abort),
+    .regs_enable_set    (regs_enable_set),
     .regs_ring_write    (regs_ring_write),
     .regs_desc_base     (regs_desc_base),
     .regs_desc_size     (regs_desc_size),
@@ -355,6 +357,8 @@ module rsy_dd_job_tb;
   int stale_percent;
   int done_error_percent;
   int disable_per_mille;
+  int stall_percent;
+  int enable_in_abort_percent;
 
   // cases that each test must reach
   int seen_status[8];
@@ -364,6 +368,11 @@ module rsy_dd_job_tb;
   int seen_discard;
   int seen_stale;
   int seen_stale_error;
+  int seen_cut_error;
+  int seen_abort_enabled;
+  int seen_rewrite_clear;
+  int seen_withdraw;
+  int seen_taken_withdrawn;
   int seen_halt_desc;
   int seen_halt_completion;
   int seen_ring_write;
@@ -372,7 +381,11 @@ module rsy_dd_job_tb;
   int seen_preview;
 
   // descriptor reads
-  int ack_wait;
+  int load_wait;
+  bit req_taken;
+  longint offer_end;
+  logic [AW-1:0] taken_addr;
+  longint ack_at;
   bit read_live;
   bit read_error_next;
   longint read_due;
@@ -387,6 +400,8 @@ module rsy_dd_job_tb;
   int read_end_index;
   bit read_end_ok;
   bit read_end_stale;
+  bit read_end_cut;
+  bit cut_error_next;
   bit read_end_error;
 
   // table preview and row reads
@@ -417,7 +432,7 @@ module rsy_dd_job_tb;
   longint abort_at;
   int idle_run;
   longint reenable_at;
-  longint enable_at;
+  longint rewrite_at;
   longint disable_until;
   bit expect_discard;
   longint gap_deadline;
@@ -425,11 +440,14 @@ module rsy_dd_job_tb;
 
   // values of the previous cycle
   bit prev_req;
+  bit prev_ack;
+  bit prev_stop;
   bit prev_enable;
   bit prev_halted;
   bit prev_abort;
   bit prev_ring_write;
   bit prev_abort_done;
+  bit prev_enable_set;
   bit prev_idle;
   bit prev_halt_desc;
   bit prev_halt_completion;
@@ -589,29 +607,52 @@ module rsy_dd_job_tb;
     out_done <= 1'b0;
     out_done_resp <= 2'b00;
 
-    // an abort drops the read in flight and the one requested
-    if (regs_abort) begin
-      if (read_live) read_stale = 1'b1;
-      if (job_desc_req) request_stale = 1'b1;
-    end
-
-    // descriptor request and acceptance
+    // The fetch takes a request into its AR register after load_wait cycles, as a
+    // stalled AR channel would, and offers it until it is accepted ack_wait cycles
+    // later. A request not yet taken can be withdrawn, a taken one is always accepted.
     if (job_desc_req && !prev_req) begin
       if (!prev_enable) fail("descriptor read requested while disabled");
       if (prev_halted) fail("descriptor read requested while halted");
       if (abort_live && !regs_abort) fail("descriptor read requested during an abort");
-      ack_wait = (rnd(0, 3) == 0) ? rnd(1, 4) : 0;
+      if (!req_taken)
+        load_wait = (rnd(1, 100) <= stall_percent) ? rnd(1, 40) : ((rnd(0, 3) == 0) ? rnd(1, 4) : 0);
     end
-    if (fetch_desc_ack && job_desc_req) begin
-      longint want = slot_addr(started);
-      if (job_desc_addr_req != AW'(want))
-        fail($sformatf("descriptor %0d read at %h, expected %h", started, job_desc_addr_req, want));
+    if (prev_req && !job_desc_req && !prev_ack) begin
+      if (!prev_stop) fail("descriptor request withdrawn while fetching was allowed");
+      if (req_taken) seen_taken_withdrawn++;
+      else seen_withdraw++;
+    end
+    if (job_desc_req && prev_stop && !prev_ack) fail("descriptor request not withdrawn when fetching stopped");
+    if (job_desc_req && req_taken && job_desc_addr_req != taken_addr)
+      fail("descriptor request made again for another slot while a read was offered");
+    if (job_desc_req && !req_taken && !fetch_desc_ack) begin
+      if (load_wait == 0) begin
+        longint want = slot_addr(started);
+        if (job_desc_addr_req != AW'(want))
+          fail($sformatf("descriptor %0d read at %h, expected %h", started, job_desc_addr_req, want));
+        req_taken = 1'b1;
+        taken_addr = job_desc_addr_req;
+        ack_at = next + ((rnd(0, 3) == 0) ? rnd(1, 4) : 0);
+        if (rnd(1, 100) <= stall_percent) ack_at = next + rnd(1, 30);
+        offer_end = ack_at;
+      end else begin
+        load_wait--;
+      end
+    end
+
+    // an abort drops the read in flight and the one offered
+    if (regs_abort) begin
+      if (read_live) read_stale = 1'b1;
+      if (req_taken || fetch_desc_ack) request_stale = 1'b1;
+    end
+
+    if (fetch_desc_ack) begin
       if (read_live) fail("second descriptor read outstanding");
       read_live = 1'b1;
       read_stale = request_stale;
       request_stale = 1'b0;
       read_index = started;
-      read_data = slot_mem[int'((job_desc_addr_req - AW'(ring_base)) / 64) % (1 << 15)];
+      read_data = slot_mem[int'((taken_addr - AW'(ring_base)) / 64) % (1 << 15)];
       read_due = next + rnd(2, 20);
       read_beat = 0;
       read_error_beat = -1;
@@ -621,16 +662,18 @@ module rsy_dd_job_tb;
         read_error_resp = rnd(0, 1) ? RSY_DD_RESP_SLVERR : RSY_DD_RESP_DECERR;
       end
       if (rnd(1, 100) <= stale_percent && !abort_live && abort_at == NONE) begin
+        // the last beat comes after the abort, as one in its cycle still halts on an error
         abort_at = next + rnd(0, 2);
-        if (read_due < abort_at) read_due = abort_at;
+        if (read_due <= abort_at) read_due = abort_at + 1;
         if (rnd(0, 1)) begin
           read_error_beat = rnd(0, BEATS - 1);
           read_error_resp = RSY_DD_RESP_SLVERR;
         end
       end
-    end else if (job_desc_req && !fetch_desc_ack) begin
-      if (ack_wait == 0) fetch_desc_ack <= 1'b1;
-      else ack_wait--;
+    end
+    if (req_taken && ack_at == next) begin
+      fetch_desc_ack <= 1'b1;
+      req_taken = 1'b0;
     end
 
     // descriptor beats
@@ -639,14 +682,24 @@ module rsy_dd_job_tb;
       rtn_desc_data <= read_data[read_beat*DW+:DW];
       rtn_desc_resp <= (read_beat == read_error_beat) ? read_error_resp : 2'b00;
       rtn_desc_last <= (read_beat == BEATS - 1);
+      if (read_beat == BEATS - 1 && cut_error_next && !abort_live && abort_at == NONE) begin
+        cut_error_next = 1'b0;
+        abort_at = next;
+        rtn_desc_resp <= RSY_DD_RESP_SLVERR;
+        read_error_beat = read_beat;
+        read_error_resp = RSY_DD_RESP_SLVERR;
+      end
       if (read_beat == BEATS - 1) begin
         read_live = 1'b0;
         read_end_cycle = next;
         read_end_index = read_index;
-        read_end_stale = read_stale || (abort_at == next && !abort_live);
+        // an abort in the cycle of the last beat drops the descriptor but keeps its error
+        read_end_stale = read_stale;
+        read_end_cut = abort_at == next && !abort_live;
         read_end_error = read_error_beat >= 0;
-        read_end_ok = !read_end_error && !read_end_stale;
-        if (read_end_stale) begin
+        read_end_ok = !read_end_error && !read_end_stale && !read_end_cut;
+        if (read_end_cut && read_end_error) seen_cut_error++;
+        if (read_end_stale || read_end_cut) begin
           seen_stale++;
           if (read_end_error) seen_stale_error++;
         end
@@ -830,7 +883,8 @@ module rsy_dd_job_tb;
       end
     end
     fetch_rows_idle <= !(run_live && !run_invalid && next <= reads_until);
-    fetch_idle <= !(run_live && !run_invalid && next <= reads_until) && next > table_until;
+    fetch_idle <= !(run_live && !run_invalid && next <= reads_until) && next > table_until
+        && next > offer_end;
     out_writes_idle <= !(run_live && next <= writes_until);
 
     // abort
@@ -841,37 +895,50 @@ module rsy_dd_job_tb;
       read_end_ok = 1'b0;
       idle_run = 0;
     end
+    // STATUS.ABORT_DONE is set at the abort's end, whatever ENABLE holds, and cleared by an
+    // ENABLE write once set, or by the next abort
     if (abort_live) begin
-      if (job_abort_done && !prev_abort_done) begin
-        if (!job_ev_abort_done) fail("abort done without its event");
+      if (job_ev_abort_done) begin
+        if (!job_abort_done) fail("STATUS.ABORT_DONE not set at the abort's end");
         if (!prev_idle) fail("abort done while a job, a read or a write was outstanding");
         abort_live = 1'b0;
-        reenable_at = next + rnd(0, 20);
+        if (!sw_enable) reenable_at = next + rnd(0, 20);
+        else begin
+          seen_abort_enabled++;
+          rewrite_at = next + rnd(1, 20);
+        end
       end else if (!regs_abort) begin
         idle_run = idle_now ? idle_run + 1 : 0;
         if (idle_run > 3) fail("abort not done with everything idle");
       end
+    end else if (job_ev_abort_done) begin
+      fail("stray abort done event");
     end
-    if (job_ev_abort_done && !(job_abort_done && !prev_abort_done)) fail("stray abort done event");
+    if (job_abort_done && !prev_abort_done && !job_ev_abort_done) fail("abort done set without its event");
+    if (prev_abort_done && !job_abort_done && !prev_enable_set && !prev_abort)
+      fail("STATUS.ABORT_DONE cleared with no ENABLE write and no abort");
+    if (prev_abort_done && prev_enable_set && job_abort_done)
+      fail("STATUS.ABORT_DONE not cleared by an ENABLE write");
+    if (prev_abort_done && prev_enable_set && !job_abort_done && abort_at == NONE && prev_enable)
+      seen_rewrite_clear++;
     if (abort_at == next && !abort_live) begin
       regs_abort <= 1'b1;
       sw_enable = 1'b0;
       abort_at = NONE;
+      if (rnd(1, 100) <= enable_in_abort_percent) reenable_at = next + rnd(1, 12);
     end
     if (reenable_at == next) begin
       sw_enable = 1'b1;
       reenable_at = NONE;
-      enable_at = next;
-    end
-    if (enable_at != NONE && now == enable_at + 1) begin
-      if (job_abort_done) fail("abort done not cleared when enable rose");
-      enable_at = NONE;
     end
 
     // enable dropped for a while now and then
     if (disable_until == NONE && sw_enable && !abort_live && rnd(1, 1000) <= disable_per_mille)
       disable_until = next + rnd(5, 60);
     if (disable_until != NONE && next >= disable_until) disable_until = NONE;
+    // every rise of ENABLE is a CTRL write, and ENABLE is now and then written again
+    regs_enable_set <= sw_enable && disable_until == NONE && (!regs_enable || rewrite_at == next);
+    if (rewrite_at == next) rewrite_at = NONE;
     regs_enable <= sw_enable && disable_until == NONE;
 
     // ring rewrite and descriptor posting
@@ -885,11 +952,16 @@ module rsy_dd_job_tb;
     regs_desc_tail <= RSY_DD_DPTR_W'(posted);
 
     prev_req = job_desc_req;
+    prev_ack = fetch_desc_ack;
+    // the job's own reasons to stop fetching, as seen in this cycle
+    prev_stop = !regs_enable || halted || abort_live || regs_abort || regs_ring_write
+        || (out_done && out_done_resp[1]);
     prev_enable = regs_enable;
     prev_halted = halted;
     prev_abort = regs_abort;
     prev_ring_write = regs_ring_write;
     prev_abort_done = job_abort_done;
+    prev_enable_set = regs_enable_set;
     prev_idle = idle_now;
     prev_halt_desc = job_halt_desc;
     prev_halt_completion = job_halt_completion;
@@ -900,6 +972,8 @@ module rsy_dd_job_tb;
     int waited = 0;
     sw_enable = 1'b0;
     while (job_busy || job_active || regs_enable || abort_live) begin
+      sw_enable = 1'b0;
+      reenable_at = NONE;
       @(posedge clk);
       waited++;
       if (waited > 5000) begin
@@ -939,16 +1013,18 @@ module rsy_dd_job_tb;
     cyc = 0;
     abort_at = NONE;
     reenable_at = NONE;
-    enable_at = NONE;
+    rewrite_at = NONE;
     disable_until = NONE;
     gap_deadline = NONE;
     pending_done_check = NONE;
     read_end_cycle = NONE;
+    offer_end = -1;
     offer_cycle = NONE;
     done_cycle = NONE;
     abort_cycle = NONE;
     regs_enable = 1'b0;
     regs_abort = 1'b0;
+    regs_enable_set = 1'b0;
     regs_ring_write = 1'b0;
     regs_desc_tail = '0;
     fetch_desc_ack = 1'b0;
@@ -991,6 +1067,34 @@ module rsy_dd_job_tb;
         add_random(20, 20);
         event_percent = 20;
       end
+      "abort_enable": begin
+        start_ring(rnd(1, 3));
+        add_random(80, 20);
+        event_percent = 30;
+        abort_percent = 45;
+        stale_percent = 15;
+        enable_in_abort_percent = 60;
+      end
+      "withdraw": begin
+        start_ring(rnd(1, 3));
+        add_random(100, 10);
+        event_percent = 20;
+        abort_percent = 30;
+        stale_percent = 10;
+        disable_per_mille = 30;
+        stall_percent = 40;
+      end
+      "withdraw_halt": begin
+        start_ring(2);
+        add_random(40, 10);
+        event_percent = 10;
+        stall_percent = 70;
+      end
+      "abort_halt": begin
+        start_ring(2);
+        add_random(20, 20);
+        event_percent = 20;
+      end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     regs_desc_base = AW'(ring_base);
@@ -1003,9 +1107,11 @@ module rsy_dd_job_tb;
       fail("unit not idle after reset");
     sw_enable = 1'b1;
 
-    if (test_name == "halt") begin
+    if (test_name == "halt" || test_name == "abort_halt" || test_name == "withdraw_halt") begin
       for (int episode = 0; episode < 8; episode++) begin
-        if (episode % 2 == 0) read_error_next = 1'b1;
+        if (test_name == "abort_halt") cut_error_next = 1'b1;
+        else if (test_name == "withdraw_halt") done_error_percent = 100;
+        else if (episode % 2 == 0) read_error_next = 1'b1;
         else done_error_percent = 100;
         run_until_finished(20000, 1'b1);
         done_error_percent = 0;
@@ -1030,11 +1136,25 @@ module rsy_dd_job_tb;
       fail("abort test missed a case");
     if (test_name == "halt" && (seen_halt_desc == 0 || seen_halt_completion == 0 || seen_ring_write == 0))
       fail("halt test missed a case");
+    if (test_name == "abort_enable" && (seen_abort_enabled < 5 || seen_rewrite_clear < 5
+        || seen_abort_taken == 0))
+      fail("abort_enable test missed a case");
+    if (test_name == "withdraw" && (seen_withdraw < 5 || seen_taken_withdrawn == 0))
+      fail("withdraw test missed a case");
+    if (test_name == "withdraw_halt" && (seen_withdraw == 0 || seen_halt_completion < 8))
+      fail("withdraw_halt test missed a case");
+    if (test_name == "abort_halt" && (seen_cut_error < 8 || seen_halt_desc < 8))
+      fail("abort_halt test missed a case");
     $display("jobs %0d, status OK %0d INVALID %0d RANGE %0d READ_ERROR %0d WRITE_ERROR %0d ABORTED %0d",
              finished, seen_status[0], seen_status[1], seen_status[2], seen_status[3], seen_status[4],
              seen_status[5]);
     $display("aborts kept %0d taken %0d late %0d, discards %0d, stale reads %0d (%0d with errors)",
              seen_abort_kept, seen_abort_taken, seen_abort_late, seen_discard, seen_stale, seen_stale_error);
+    $display("aborts ending with ENABLE set %0d, ABORT_DONE cleared by ENABLE written again %0d",
+             seen_abort_enabled, seen_rewrite_clear);
+    $display("descriptor errors in the abort's cycle %0d", seen_cut_error);
+    $display("descriptor requests withdrawn %0d, and after their AR was offered %0d",
+             seen_withdraw, seen_taken_withdrawn);
     $display("previews %0d, halts desc %0d completion %0d, ring writes %0d, start gaps %0d (longest %0d)",
              seen_preview, seen_halt_desc, seen_halt_completion, seen_ring_write, seen_gap_checks, max_gap);
     if (errors == 0) $display("TEST %s PASS", test_name);

@@ -67,12 +67,14 @@ module rsy_dd_regs_tb;
   logic job_ev_read_error;
   logic job_ev_write_error;
   logic job_active;
+  logic out_done;
   logic [RSY_DD_SAT_INC_W-1:0] tree_sat_inc;
   logic tree_wait_ring;
   logic tree_wait_out;
   logic out_wbeat;
   logic regs_enable;
   logic regs_abort;
+  logic regs_enable_set;
   logic regs_ring_write;
   logic [39:0] regs_desc_base;
   logic [3:0] regs_desc_size;
@@ -106,12 +108,14 @@ module rsy_dd_regs_tb;
     .job_ev_read_error  (job_ev_read_error),
     .job_ev_write_error (job_ev_write_error),
     .job_active         (job_active),
+    .out_done           (out_done),
     .tree_sat_inc       (tree_sat_inc),
     .tree_wait_ring     (tree_wait_ring),
     .tree_wait_out      (tree_wait_out),
     .out_wbeat          (out_wbeat),
     .regs_enable        (regs_enable),
     .regs_abort         (regs_abort),
+    .regs_enable_set    (regs_enable_set),
     .regs_ring_write    (regs_ring_write),
     .regs_desc_base     (regs_desc_base),
     .regs_desc_size     (regs_desc_size),
@@ -135,6 +139,7 @@ module rsy_dd_regs_tb;
   logic [3:0] m_size;
   logic [15:0] m_tail;
   bit m_abort_pulse;
+  bit m_enable_set_pulse;
   bit m_ring_pulse;
   logic [31:0] m_jobs;
   logic [31:0] m_read_errors;
@@ -168,6 +173,7 @@ module rsy_dd_regs_tb;
     m_size = 4'd1;
     m_tail = '0;
     m_abort_pulse = 0;
+    m_enable_set_pulse = 0;
     m_ring_pulse = 0;
     m_jobs = '0;
     m_read_errors = '0;
@@ -183,6 +189,7 @@ module rsy_dd_regs_tb;
       logic [3:0] clear;
       clear = '0;
       m_abort_pulse = 0;
+      m_enable_set_pulse = 0;
       m_ring_pulse = 0;
       cycle++;
       if (apb_psel && apb_penable && apb_pready && apb_pwrite && !apb_pslverr) begin
@@ -190,6 +197,7 @@ module rsy_dd_regs_tb;
           CTRL: begin
             m_abort_pulse = apb_pwdata[1];
             m_enable = apb_pwdata[0] && !apb_pwdata[1];
+            m_enable_set_pulse = m_enable;
           end
           IRQ_STATUS: clear = apb_pwdata[3:0];
           IRQ_ENABLE: m_irq_enable = apb_pwdata[3:0];
@@ -219,7 +227,8 @@ module rsy_dd_regs_tb;
       m_write_errors += job_ev_write_error;
       m_count[C_OUT] += out_wbeat ? SAMPLES_PER_BEAT : 0;
       m_count[C_SAT] += tree_sat_inc;
-      m_count[C_BUSY] += job_active;
+      // job_active runs through out_done, a cycle past the record's B, which BUSY leaves out
+      m_count[C_BUSY] += job_active && !out_done;
       m_count[C_RING] += tree_wait_ring;
       m_count[C_OUT_WAIT] += tree_wait_out;
     end
@@ -230,6 +239,7 @@ module rsy_dd_regs_tb;
     if (rst_n === 1'b1) begin
       if (regs_enable !== m_enable) fail("regs_enable differs from CTRL.ENABLE");
       if (regs_abort !== m_abort_pulse) fail("regs_abort differs from the abort write");
+      if (regs_enable_set !== m_enable_set_pulse) fail("regs_enable_set differs from the ENABLE write");
       if (regs_ring_write !== m_ring_pulse) fail("regs_ring_write differs from the ring write");
       if (regs_desc_base !== {m_base_hi, m_base_lo}) fail("regs_desc_base differs");
       if (regs_desc_size !== m_size) fail("regs_desc_size differs");
@@ -255,6 +265,7 @@ module rsy_dd_regs_tb;
       job_ev_read_error = chance(5);
       job_ev_write_error = chance(5);
       job_active = chance(70);
+      out_done = job_active && chance(10);
       tree_sat_inc = chance(30) ? $urandom_range(SAT_MAX) : 0;
       tree_wait_ring = chance(20);
       tree_wait_out = chance(20);
@@ -272,6 +283,7 @@ module rsy_dd_regs_tb;
     job_ev_read_error = 0;
     job_ev_write_error = 0;
     job_active = 0;
+    out_done = 0;
     tree_sat_inc = 0;
     tree_wait_ring = 0;
     tree_wait_out = 0;
@@ -641,6 +653,94 @@ module rsy_dd_regs_tb;
     check_counters();
   endtask
 
+  // an access open across the release of reset, either set up in reset or cut by it, is
+  // decoded from the port and answered in the third cycle of its access phase
+  task automatic across_reset(bit write, logic [15:0] addr, logic [31:0] data, bit setup_in_reset,
+                              int hold);
+    bit expected_error;
+    logic [31:0] expected;
+    events_off();
+    idle(1);
+    if (setup_in_reset) rst_n = 0;
+    apb_psel = 1;
+    apb_penable = 0;
+    apb_pwrite = write;
+    apb_paddr = addr;
+    apb_pwdata = data;
+    @(negedge clk);
+    apb_penable = 1;
+    rst_n = 0;
+    repeat (hold) begin
+      @(negedge clk);
+      if (apb_pready !== 1'b0) fail("pready in reset");
+    end
+    model_reset();
+    rst_n = 1;
+    expected_error = expect_error(write, addr, data);
+    expected = (write || expected_error) ? 32'd0 : expect_value(addr);
+    @(negedge clk);
+    if (apb_pready !== 1'b0) fail($sformatf("pready in the first cycle after release at 0x%03h", addr));
+    @(negedge clk);
+    if (apb_pready !== 1'b1)
+      fail($sformatf("no pready in the third access cycle at 0x%03h after release", addr));
+    accesses++;
+    if (apb_pslverr !== expected_error)
+      fail($sformatf("%s 0x%03h across reset: pslverr %0d, expected %0d", write ? "write" : "read",
+                     addr, apb_pslverr, expected_error));
+    if (!write && apb_prdata !== expected)
+      fail($sformatf("read 0x%03h across reset: 0x%08h, expected 0x%08h", addr, apb_prdata,
+                     expected));
+    if (write && apb_prdata !== 32'd0) fail("write across reset: prdata not 0");
+    idle(1);
+  endtask
+
+  task automatic test_reset_access();
+    logic [31:0] rdata;
+    for (int round = 0; round < 8; round++) begin
+      bit setup_in_reset = round[0];
+      int hold = $urandom_range(1, 6);
+      job_busy = 0;
+      {job_halt_completion, job_halt_desc, job_abort_done} = 3'(round);
+      across_reset(0, STATUS, 0, setup_in_reset, hold);
+      across_reset(1, CTRL, 32'h1, setup_in_reset, hold);
+      if (regs_enable !== 1'b1) fail("CTRL=1 written across reset left ENABLE clear");
+      check(CTRL);
+      across_reset(0, CONFIG, 0, setup_in_reset, hold);
+      across_reset(1, IRQ_ENABLE, 32'h5, setup_in_reset, hold);
+      check(IRQ_ENABLE);
+      across_reset(1, ID, 32'h1, setup_in_reset, hold);
+    end
+    // the next access, set up out of reset, has one wait state again
+    read(STATUS, rdata);
+  endtask
+
+  // BUSY counts each job from job_start through the record's B, the cycle before out_done
+  task automatic test_busy_span();
+    logic [31:0] low;
+    logic [31:0] high;
+    longint unsigned expected = 0;
+    events_off();
+    idle(2);
+    repeat (40) begin
+      int span = $urandom_range(1, 30);
+      @(negedge clk);
+      job_active = 1;
+      repeat (span - 1) @(negedge clk);
+      out_done = 1;
+      @(negedge clk);
+      out_done = 0;
+      job_active = 0;
+      expected += span - 1;
+      repeat ($urandom_range(1, 5)) @(negedge clk);
+    end
+    read(BUSY, low);
+    read(BUSY + 4, high);
+    if ({high, low} !== expected)
+      fail($sformatf("BUSY %0d after 40 jobs, expected %0d", {high, low}, expected));
+    check_counters();
+    foreach (all_offsets[index]) check(all_offsets[index]);
+  endtask
+
   task automatic finish_test();
     if (accesses < 20) fail($sformatf("only %0d accesses", accesses));
     $display("accesses %0d error responses %0d counter reads %0d", accesses, error_responses,
@@ -678,6 +778,8 @@ module rsy_dd_regs_tb;
       "ctrl": test_ctrl();
       "irq": test_irq();
       "counters": test_counters();
+      "reset_access": test_reset_access();
+      "busy_span": test_busy_span();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     idle(4);
