@@ -31,6 +31,7 @@ module rsy_dd_job_chk #(
   input logic job_stop,
   input logic [SW-1:0] job_status,
   input logic job_next_table,
+  input logic job_table,
   input logic job_next_discard,
   input logic job_desc_req,
   input logic [AW-1:0] job_desc_addr_req,
@@ -165,6 +166,22 @@ module rsy_dd_job_chk #(
 
   a_busy_active :
   assert property (@(posedge clk) disable iff (!rst_n) job_active |=> job_busy);
+
+  // quiet in reset and two cycles after it, which proofs m43 and m46 rely on; the first
+  // clock edge is exempt, because from a random start a register is cleared only by it
+  logic first_edge_done = 1'b0;
+  logic [1:0] released_q;
+
+  always @(posedge clk) first_edge_done <= 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) released_q <= 2'd0;
+    else if (released_q != 2'd2) released_q <= released_q + 2'd1;
+  end
+
+  a_quiet_after_reset :
+  assert property (@(posedge clk) first_edge_done && released_q != 2'd2
+    |-> !job_start && !job_active && !job_table && !job_next_table);
 endmodule
 
 bind rsy_dd_job rsy_dd_job_chk #(
@@ -200,6 +217,7 @@ bind rsy_dd_job rsy_dd_job_chk #(
   .job_stop           (job_stop),
   .job_status         (job_status),
   .job_next_table     (job_next_table),
+  .job_table          (job_table),
   .job_next_discard   (job_next_discard),
   .job_desc_req       (job_desc_req),
   .job_desc_addr_req  (job_desc_addr_req),

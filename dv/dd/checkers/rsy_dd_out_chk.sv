@@ -167,6 +167,16 @@ module rsy_dd_out_asm_chk #(
   a_take_held :
   assert property (@(posedge clk) disable iff (!rst_n) (hold_take & ~hold_valid) == '0);
 
+  // two-beat rows keep their beats in fixed slots, one held beat between the pointers
+  if (HOLDS == 2) begin : g_slots
+    for (genvar row = 0; row < R; row++) begin : g_row
+      a_slot_pointers :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        (rsy_dd_out_asm.g_row[row].g_double.write_slot_q ^
+         rsy_dd_out_asm.g_row[row].g_double.read_slot_q) == (held_q[row] == 1));
+    end
+  end
+
   // the network waits only for a beat that has nowhere to go
   a_stall_needed :
   assert property (@(posedge clk) disable iff (!rst_n)
