@@ -225,7 +225,7 @@ module rsy_dd_top (
     .job_ev_write_error (job_ev_write_error),
     .job_active         (job_active),
     .out_done           (out_done),
-    .tree_sat_inc       (out_sat_inc),
+    .out_sat_inc        (out_sat_inc),
     .tree_wait_ring     (tree_wait_ring),
     .tree_wait_out      (tree_wait_out),
     .out_wbeat          (out_wbeat),

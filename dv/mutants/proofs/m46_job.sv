@@ -5,6 +5,7 @@ module m46_job (
   input wire rst_n,
   input wire regs_enable,
   input wire regs_abort,
+  input wire regs_enable_set,
   input wire regs_ring_write,
   input wire [RSY_DD_AXI_AW-1:0] regs_desc_base,
   input wire [RSY_DD_DSIZE_W-1:0] regs_desc_size,

@@ -25,7 +25,7 @@ module rsy_dd_regs (
   job_ev_write_error,
   job_active,
   out_done,
-  tree_sat_inc,
+  out_sat_inc,
   tree_wait_ring,
   tree_wait_out,
   out_wbeat,
@@ -103,7 +103,7 @@ module rsy_dd_regs (
   input wire job_ev_write_error;
   input wire job_active;
   input wire out_done;
-  input wire [RSY_DD_SAT_INC_W-1:0] tree_sat_inc;
+  input wire [RSY_DD_SAT_INC_W-1:0] out_sat_inc;
   input wire tree_wait_ring;
   input wire tree_wait_out;
   input wire out_wbeat;
@@ -370,7 +370,7 @@ module rsy_dd_regs (
   ) u_sat_samples (
     .clk    (clk),
     .rst_n  (rst_n),
-    .inc    (tree_sat_inc),
+    .inc    (out_sat_inc),
     .capture(capture && (word_addr == WA_SAT_SAMPLES_LO)),
     .low    (sat_samples_low),
     .held   (sat_samples_held)

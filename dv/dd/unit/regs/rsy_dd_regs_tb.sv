@@ -68,7 +68,7 @@ module rsy_dd_regs_tb;
   logic job_ev_write_error;
   logic job_active;
   logic out_done;
-  logic [RSY_DD_SAT_INC_W-1:0] tree_sat_inc;
+  logic [RSY_DD_SAT_INC_W-1:0] out_sat_inc;
   logic tree_wait_ring;
   logic tree_wait_out;
   logic out_wbeat;
@@ -109,7 +109,7 @@ module rsy_dd_regs_tb;
     .job_ev_write_error (job_ev_write_error),
     .job_active         (job_active),
     .out_done           (out_done),
-    .tree_sat_inc       (tree_sat_inc),
+    .out_sat_inc       (out_sat_inc),
     .tree_wait_ring     (tree_wait_ring),
     .tree_wait_out      (tree_wait_out),
     .out_wbeat          (out_wbeat),
@@ -226,7 +226,7 @@ module rsy_dd_regs_tb;
       m_read_errors += job_ev_read_error;
       m_write_errors += job_ev_write_error;
       m_count[C_OUT] += out_wbeat ? SAMPLES_PER_BEAT : 0;
-      m_count[C_SAT] += tree_sat_inc;
+      m_count[C_SAT] += out_sat_inc;
       // job_active runs through out_done, a cycle past the record's B, which BUSY leaves out
       m_count[C_BUSY] += job_active && !out_done;
       m_count[C_RING] += tree_wait_ring;
@@ -266,7 +266,7 @@ module rsy_dd_regs_tb;
       job_ev_write_error = chance(5);
       job_active = chance(70);
       out_done = job_active && chance(10);
-      tree_sat_inc = chance(30) ? $urandom_range(SAT_MAX) : 0;
+      out_sat_inc = chance(30) ? $urandom_range(SAT_MAX) : 0;
       tree_wait_ring = chance(20);
       tree_wait_out = chance(20);
       out_wbeat = chance(50);
@@ -284,7 +284,7 @@ module rsy_dd_regs_tb;
     job_ev_write_error = 0;
     job_active = 0;
     out_done = 0;
-    tree_sat_inc = 0;
+    out_sat_inc = 0;
     tree_wait_ring = 0;
     tree_wait_out = 0;
     out_wbeat = 0;
