@@ -562,7 +562,8 @@ burst, except that an AR decided in the cycle before the stop can still be
 offered in the stop's first cycle. Every output burst whose AW was offered is completed with all its W
 beats, and every output beat written holds exactly the samples that the math
 gives, so outputs already written stand. Reads still outstanding return and are
-dropped, and a late beat never lands in a ring slot of the next job. The
+dropped, and a late beat never lands in a ring slot of the next job. An error
+response on such a read still counts for the job's status and ``READ_ERRORS``. The
 completion record follows the last B and the last read. The next job is
 unaffected.
 
