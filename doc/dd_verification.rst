@@ -50,9 +50,9 @@ Testbench
        on the interfaces of the specification
    * - Tests
      - ``dv/dd/tests/rsy_dd_tests.svh``, ``rsy_dd_error_tests.svh``,
-       ``rsy_dd_reg_tests.svh``
-     - Functional and performance tests, error, abort and reset tests,
-       register, control and counter tests
+       ``rsy_dd_long_tests.svh``, ``rsy_dd_reg_tests.svh``
+     - Functional and performance tests, error, abort and reset tests, the
+       largest job, register, control and counter tests
 
 A test builds each descriptor together with its rows and table, and the
 reference model computes every expected sample, burst and count before the
@@ -62,7 +62,9 @@ sample with the model as its W beat passes. When ``DESC_HEAD`` passes a job,
 the host reads its record and checks the status, tag, counts, cycle bounds,
 the row, table and output bursts as sets, and for status OK every output row
 in memory. A job that stopped early may show only a subset of the expected
-bursts, each at most once.
+bursts, each at most once. In ``largest_job`` the model is not computed whole,
+so its output samples are compared in memory rather than at the port, one
+stretch of output times at a time.
 
 The memory model fails the test on a burst type, size or length the
 specification does not allow, a burst that leaves its 512-byte block, a reused
@@ -70,23 +72,30 @@ row ARID, a second descriptor read, more bursts outstanding than the build
 allows, a wrong WLAST and a payload that changes before its ready. The
 testbench asserts that no AXI valid or ready, no ``apb_pready`` and no ``irq``
 is high in reset, that ``axi_rready`` stays high after it, that the control
-outputs are never unknown, and that every APB access has one wait state.
+outputs are never unknown, and that every APB access has one wait state. An
+access left open across the release of reset must have two, which the
+register checker (``a_two_waits``) and the top-level AXI checker
+(``a_apb_wait``) check.
 
 Some checks read nets inside ``u_dut``. All of them are nets of the
 specification's internal interfaces (``job_start``, ``job_active``,
-``job_stop``, ``job_ev_*``, ``rtn_row_error``, ``fetch_range``,
-``fetch_table_error``, ``out_write_error``, ``out_record_offer``,
-``tree_out_valid``, ``out_tree_ready``, ``tree_wait_ring``,
-``tree_wait_out``) or of the ports. The counter tests preset the halves of a
-64-bit counter through ``u_dut.u_regs.u_<counter>.low_q`` and ``high_q``.
+``job_stop``, ``job_head``, ``job_tag``, ``job_in_base``,
+``job_abort_done``, ``job_ev_*``, ``rtn_row_error``, ``rtn_ring_data``,
+``fetch_range``, ``fetch_table_error``, ``out_write_error``,
+``out_record_offer``, ``out_done``, ``tree_out_valid``, ``tree_out_data``,
+``out_tree_ready``, ``tree_wait_ring``, ``tree_wait_out``, ``regs_enable``,
+``regs_desc_base``) or of the ports. The counter tests preset or move the
+halves of a 64-bit counter through ``u_dut.u_regs.u_<counter>.low_q`` and
+``high_q``.
 
 Running the tests
 =================
 
 Tests are listed in ``dv/dd/tests/tests.list``, one run per line: name, build,
 seed, then plusargs or the word ``random-init``. Every test runs in both
-builds, and some run on further seeds in one of them. A run passes when the simulator exits cleanly and prints ``TEST <name>
-PASS``, which it does only when no check has failed. A run that reaches the
+builds, and some run on further seeds in one of them. A run passes when the
+simulator exits cleanly and prints ``TEST <name> PASS``, which it does only
+when no check has failed. A run that reaches the
 cycle watchdog, an unknown test name or a missing model file fails.
 
 ``random-init`` starts every two-state variable of ``rsy_dd_top`` at a value
@@ -96,8 +105,15 @@ unless some register of the engine did hold a random value before the reset.
 ``make test-dd`` runs the list in both builds and is part of ``make test``.
 ``make test-dd-checkers`` runs the checker self-test, and ``make
 test-dd-job``, ``-fetch``, ``-rtn``, ``-tree``, ``-out`` and ``-regs`` run the
-unit benches. ``make regress-dd`` and ``make throughput-dd`` run the random and
-performance tests over ranges of seeds outside CI.
+unit benches.
+
+Two seeded runs are kept outside CI (``dv/dd/regress.mk``). ``make
+regress-dd`` runs ``random`` and ``random_start`` on 50 seeds per build from
+seed 3000, and ``make throughput-dd`` runs the seven performance tests on 5
+seeds per build from seed 4000 and gives each test's lowest, mean and highest
+figure against its target. ``SEEDS`` sets the number of seeds of either. A seed
+that fails in ``regress-dd`` is kept by adding it to ``tests.list``, as seed
+3000 of ``random_start`` was.
 
 ``dv/dd/tests/known_failures.list`` names the runs that fail on the current
 RTL (name, build, an optional ``seed=N``, reason). They are reported as
@@ -138,6 +154,13 @@ The math and the data path
        offsets up to 0xFFFF (Offset table, Fetch window and RANGE)
      - ``tables``, ``row_length_max``
      - Reference model, expected table and row bursts
+   * - One pass at the build's largest L with the largest T_out that rule 10
+       leaves, every output row written whole (Descriptor, The math)
+     - ``largest_job``
+     - Every output sample in memory against the reference model run on the
+       same times, the record's counts and cycles, every row and output
+       burst exactly once, and L or T_out one step larger invalid in the
+       model
    * - Pitches, placements, 40-bit addresses, unlisted descriptor bits
        (Memory formats)
      - ``pitches``, ``wide_pitches``, ``spare_bits``
@@ -158,7 +181,8 @@ The math and the data path
      - Rates and gaps measured at the ports against the targets
    * - Random shapes, tables, placements, invalid descriptors and memory
        behaviour
-     - ``random`` (several seeds), ``back_to_back``
+     - ``random`` (five seeds, one of them in the small build only),
+       ``back_to_back``
      - Reference model
 
 Jobs and controls
@@ -182,14 +206,45 @@ Jobs and controls
      - ``enable_gate``, ``ring_busy``
      - No AXI request while ENABLE is clear, no descriptor AR later than two
        cycles after the write, the next job not started
+   * - A descriptor request not yet offered is withdrawn when ENABLE clears,
+       ABORT is written or the ring halts, and an AR already offered is
+       completed (Controls)
+     - ``enable_gate``, ``abort_sweep``, ``abort_twice``, ``halt_clear``;
+       job unit ``withdraw``, ``withdraw_halt``; fetch unit ``desc_wait``
+     - At the top level, no descriptor AR first offered more than two
+       cycles after the ENABLE write or the ``job_ev_halt`` pulse, nor
+       after P + 1 of an abort until ABORT_DONE. In the job bench, each
+       withdrawal against the testbench's bookkeeping and
+       ``a_req_withdrawn``. In the fetch bench, ``fetch_idle`` low while a
+       descriptor AR waits at the port
    * - Abort at six points through a table job, with row reads, table reads
        and output writes all open, and with the record AW's first offer from
        P + 1 to P + 8, where P is the PREADY cycle of the abort (Controls)
      - ``abort_sweep`` (two seeds)
      - Status by the P + 2 rule, both sides of the boundary required,
        ENABLE cleared, ABORT_DONE interrupt only once the memory holds no
-       read or write, no fetch or start before it, then every job that
-       completes OK after ENABLE exact
+       read or write, no fetch or start before it, ``STATUS.ABORT_DONE``
+       set and then cleared by ENABLE, then every job that completes OK
+       after ENABLE exact
+   * - ENABLE written while an abort is in progress takes effect when the
+       abort completes, with ``STATUS.ABORT_DONE`` set as usual, and the
+       next CTRL write that sets ENABLE clears it (Controls)
+     - ``abort_sweep`` (one round); job unit ``abort_enable``
+     - At the top level, with ENABLE written right after the ABORT write,
+       CTRL reads ENABLE set and STATUS reads ABORT_DONE set once the
+       interrupt has come, and the ring fetches again. In the job
+       bench, ``job_abort_done`` set at the end of every such abort and
+       cleared by the next ``regs_enable_set``, ``a_abort_done_cleared`` and
+       ``a_abort_done_kept``
+   * - A descriptor read whose last beat comes before the abort's PREADY
+       cycle has returned, so its error halts the ring, and one whose last
+       beat comes in that cycle or later is dropped (Controls)
+     - ``abort_dropped_reads``; job unit ``abort``, ``abort_halt``
+     - At the top level, a descriptor read still open when the abort write
+       completes is dropped with its SLVERR, without a halt. In the job
+       bench, an error read whose last beat reaches the unit in the cycle of
+       ``regs_abort`` halts the ring (``abort_halt``), error reads ending
+       later are dropped (``abort``), and ``a_error_halts``
    * - Abort with a descriptor read open (answered SLVERR) and with a held
        job's first table burst open (answered DECERR) (Controls)
      - ``abort_dropped_reads``
@@ -198,8 +253,8 @@ Jobs and controls
      - ``stop_quiet``
      - No new row AR, table AR of the job or output AW offered after the
        first cycle of ``job_stop``, for row SLVERR, row DECERR on one beat,
-       a later table burst's DECERR, an output SLVERR and an abort, each
-       required to stop with reads or writes still to come
+       a later table burst's DECERR, an output SLVERR, RANGE and an abort,
+       all but RANGE required to stop with reads or writes still to come
    * - The record follows the job's last read and last B (Completion,
        Errors)
      - Every test, ``read_errors``, ``write_errors``, ``stop_quiet``
@@ -266,9 +321,13 @@ Errors
        job not started, restart
    * - Saturations of a stopped job counted only for the samples it wrote
        (Rounding and saturation)
-     - ``stopped_saturation``
+     - ``stopped_saturation``; output unit ``stop_saturation``
      - Record against the saturated samples in the bursts written, for a row
-       SLVERR, RANGE and an abort
+       SLVERR, RANGE and an abort. In the output bench, every sample
+       saturated and jobs stopped by an abort or an output error, the
+       record and the sum of ``out_sat_inc`` against the beats written. The
+       output checker's ``a_sat_inc``, ``a_sat_beat`` and ``a_sat_settled``
+       and the network checker's ``a_sat_full`` run in every test
 
 Descriptor rules
 ----------------
@@ -353,13 +412,16 @@ Reset
      - ``reset_registers``
      - Every register of the map read back
    * - A run from a random start state
-     - ``random_start``, ``random_start_map``
+     - ``random_start`` (seeds 108 and 3000), ``random_start_map``
      - ``ID``, ``STATUS``, ``IRQ_STATUS``, ``DESC_SIZE``, or every register
        of the map, then jobs exact
-   * - An APB access started while ``rst_n`` is low
-     - ``apb_in_reset``
-     - The access waits and completes after the release with the value of
-       its own address (a known failure)
+   * - An APB access left open across the release of reset
+     - ``apb_in_reset``; register unit ``reset_access``
+     - At the top level, a read of ``CONFIG`` and a write of ``IRQ_ENABLE``
+       whose setup phase falls in reset wait, complete after the release
+       without PSLVERR on their own register, and have two wait states
+       (``a_two_waits``, ``a_apb_wait``). The register bench also cuts the
+       access phase with reset
 
 Registers
 ---------
@@ -395,8 +457,15 @@ Registers
        ``IRQ_STATUS.HALT`` kept until its own clear
    * - STATUS BUSY and IDLE against the engine's state
      - ``status_busy``
-     - Every poll against jobs running and transfers open in the read's
-       cycles and the two before
+     - Every poll against jobs running, transfers open and descriptor last
+       beats within 8 cycles, in the read's cycles and the two before
+   * - BUSY kept by a held table descriptor until its first table burst has
+       returned, and by a descriptor AR waiting at the port (Registers, Job
+       end)
+     - Fetch unit ``held_busy``, ``desc_wait``
+     - ``fetch_idle`` low from a held descriptor's first cycle until its
+       first table burst has returned, and while a descriptor AR waits,
+       and ``a_held_table_busy``
    * - An event and a clearing write in one cycle, for every
        ``IRQ_STATUS`` bit
      - ``irq_clear`` (DONE, JOB_ERROR), ``irq_meet`` (HALT, ABORT_DONE)
@@ -413,11 +482,13 @@ Registers
      - Completion records, W beats seen, the model's saturation counts
    * - ``BUSY``, ``WAIT_RING`` and ``WAIT_OUT`` against the testbench's counts
      - ``counters``
-     - Cycles of ``job_active``, ``tree_wait_ring`` and ``tree_wait_out``
+     - Cycles of ``job_active`` without ``out_done``, and pulses of
+       ``tree_wait_ring`` and ``tree_wait_out``
    * - ``BUSY`` against the cycles from ``job_start`` to the record B
-     - ``busy_span``
-     - Sum over every job, including an invalid one and a read error (a
-       known failure)
+     - ``busy_span``; register unit ``busy_span``
+     - Sum over every job, including an invalid one and a read error, both
+       ends counted. In the register bench, every cycle of ``job_active``
+       but that of ``out_done``
    * - ``WAIT_OUT`` against the network's output handshake
      - ``wait_out_handshake``
      - Cycles with ``tree_out_valid`` high and ``out_tree_ready`` low
@@ -456,11 +527,15 @@ RTL. Each bench's README describes its stand-ins and tests.
    * - ``rsy_dd_job``
      - ``dv/dd/unit/job/``
      - Validation against its own reading of the twelve rules, running job
-       fields, ring order, status priority and the abort rule, halts
+       fields, ring order, status priority and the abort rule, halts,
+       descriptor requests withdrawn on ENABLE clear, abort and halt, error
+       reads around an abort, ``STATUS.ABORT_DONE`` with ENABLE written
+       during an abort
    * - ``rsy_dd_fetch``
      - ``dv/dd/unit/fetch/``
      - Every row AR, stream start and table burst against the fetch window
-       formulas, RANGE, slot order
+       formulas, RANGE, slot order, ``fetch_idle`` for held table
+       descriptors and waiting descriptor ARs
    * - ``rsy_dd_rtn``
      - ``dv/dd/unit/rtn/``
      - Ring contents after interleaved and failing bursts, fill notices, tag
@@ -476,7 +551,8 @@ RTL. Each bench's README describes its stand-ins and tests.
    * - ``rsy_dd_regs``
      - ``dv/dd/unit/regs/``
      - Every access, PSLVERR, ``irq`` and the ``regs_*`` outputs against a
-       model of the register table, counter carries
+       model of the register table, counter carries, accesses open across
+       the release of reset, the span that ``BUSY`` counts
 
 ``make test-dd-checkers`` runs the checker self-test. A stimulus module drives
 the two top-level checkers alone, first cleanly, when no assertion may fire,
@@ -486,23 +562,41 @@ its own assertion.
 What is not tested
 ==================
 
-* An APB access whose setup phase falls in reset has no passing test.
-  ``apb_in_reset`` fails on the current RTL, and the regs checker's one-wait
-  assertion also fires on such an access, since the specification asks both
-  for one wait state on every access and for an access to wait in reset.
+* An APB access whose access phase is cut by reset, after a setup phase out
+  of reset, is tested only in the register bench (``reset_access``).
+  ``apb_in_reset`` starts both of its accesses in reset.
 * Whether the HI holding register is shared between counters is not tested.
   Only a LO read followed by a HI read of the same counter is.
 * ``WAIT_RING`` is compared only with the network's own ``tree_wait_ring``
   pulses. No net of the specification shows a row reader without a sample,
   so the testbench has no count of its own.
-* ``BUSY`` in ``counters`` is compared with ``job_active``, which the engine
-  drives. ``busy_span`` compares it with the ports and fails.
-* An abort on a halted ring, an abort while an invalid descriptor is the
-  running job, and a ring register write in the cycle a halt or an abort
-  completes are not simulated.
+* No port shows a job's start, so ``busy_span`` takes it from ``job_start``,
+  and ``counters`` compares ``BUSY`` with ``job_active`` and ``out_done``,
+  which the engine drives.
+* The withdrawal of a descriptor request is exercised on purpose only in
+  the job and fetch benches. No top-level test aims an ENABLE clear, an
+  abort or a halt at a request not yet offered, and ``halt_clear`` counts
+  its two cycles from the ``job_ev_halt`` pulse rather than from the
+  completion B at the port.
+* ``abort_sweep`` and ``abort_twice`` fail a descriptor AR first offered in
+  cycle P + 2 of an abort, which the specification allows. Both pass on the
+  current RTL, but a design that used that last cycle would fail them.
+* The abort's reference point for descriptor reads, a last beat before cycle
+  P against one in P or later, is tested only in the job bench. No top-level
+  test puts a descriptor read's last beat next to P.
+* The clear of ``STATUS.ABORT_DONE`` by a second ENABLE write, after an abort
+  that ended with ENABLE set, is tested only in the job bench
+  (``abort_enable``).
+* ``status_busy`` does not count a held table descriptor as busy, so BUSY
+  held by one whose first table burst is still to be requested is checked
+  only in the fetch bench. No top-level test holds such a descriptor with no
+  job running and nothing open.
+* No top-level test aborts a halted ring or a running invalid descriptor, or
+  writes a ring register in the cycle a halt or an abort completes.
 * An error on the first table burst of a held job that is not aborted is
   simulated in ``read_errors`` only where that burst happens to be read
-  while the job before it runs. No test requires it.
+  while the job before it runs, and no top-level test requires it. The fetch
+  bench's ``table_error`` does.
 * The block has one reset. The memory model is always reset with the block,
   as the specification requires, so a memory that keeps responses across the
   engine's reset is not modelled.
@@ -510,17 +604,5 @@ What is not tested
 Known failures
 ==============
 
-.. list-table::
-   :header-rows: 1
-   :widths: 25 75
-
-   * - Test (both builds)
-     - Cause
-   * - ``busy_span``
-     - ``job_active`` stays high in the cycle after the record B, so ``BUSY``
-       counts one cycle more per job than the span from ``job_start`` to the
-       record B
-   * - ``apb_in_reset``
-     - An access whose setup phase falls in reset completes after the
-       release on the address held in reset. A read of ``CONFIG`` returns
-       ``ID``, and a write to ``IRQ_ENABLE`` returns PSLVERR and is lost
+``dv/dd/tests/known_failures.list`` and the known-failure lists of the unit
+benches are empty, so every failing run fails its make target.
