@@ -269,7 +269,10 @@ Jobs and controls
        (Completion record)
      - ``status_priority``, ``range_write_error``
      - Status against the stop events reported in the job, and RANGE with an
-       output write error in both orders
+       output write error in both orders. In ``status_priority`` the read
+       error returns after RANGE or a write error has stopped the job, so it
+       also checks that an error on a read dropped after the stop counts for
+       the status and ``READ_ERRORS``
 
 Errors
 ------
@@ -397,7 +400,9 @@ Reset
      - Every test, ``reset_traffic``, ``reset_registers``, ``apb_in_reset``
      - Testbench assertions, and in these tests every cycle of reset. In
        ``reset_registers`` also the moment ``rst_n`` falls, at a random point
-       of a cycle
+       of a cycle. The job checker's ``a_quiet_after_reset`` also holds the
+       job unit's start, active and table outputs low for two cycles after
+       the release
    * - Reset in mid-traffic, with reads and writes open
      - ``reset_traffic``, ``reset_registers``
      - Ports quiet, memory model reset with the block, jobs after the reset
