@@ -1955,4 +1955,7 @@ task automatic run_reg_tests(input string name, output bit handled);
     "range_after_output": test_range_after_output();
     default: handled = 0;
   endcase
+  if (!handled) run_ctl_tests(name, handled);
 endtask
+
+`include "rsy_dd_ctl_tests.svh"

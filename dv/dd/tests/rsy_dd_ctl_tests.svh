@@ -1,0 +1,272 @@
+// descriptor fetch, abort and BUSY tests, included at the end of rsy_dd_reg_tests.svh
+
+localparam int unsigned DESC_BEATS = RSY_DD_DESC_BYTES / RSY_DD_BEAT_BYTES;
+
+// port events, by cycle
+longint unsigned ctl_apb_cycle = 0;
+longint unsigned ctl_desc_accepts[$];
+longint unsigned ctl_desc_addresses[$];
+longint unsigned ctl_desc_lasts[$];
+longint unsigned ctl_table_lasts[$];
+
+always @(posedge clk) begin
+  if (!in_reset) begin
+    if (host_if.psel === 1'b1 && host_if.penable === 1'b1 && host_if.pready === 1'b1)
+      ctl_apb_cycle = cycles;
+    if (axi_arvalid === 1'b1 && axi_arready === 1'b1 && axi_arid == RSY_DD_DESC_ID) begin
+      ctl_desc_accepts.push_back(cycles);
+      ctl_desc_addresses.push_back(axi_araddr);
+    end
+    if (axi_rvalid === 1'b1 && axi_rready === 1'b1 && axi_rlast === 1'b1) begin
+      if (axi_rid == RSY_DD_DESC_ID) ctl_desc_lasts.push_back(cycles);
+      if (axi_rid == RSY_DD_TABLE_ID) ctl_table_lasts.push_back(cycles);
+    end
+  end
+end
+
+// memory with one fixed read latency and no backpressure, so that a round repeats the one
+// before it cycle for cycle
+task automatic ctl_restart(int unsigned round, int unsigned latency);
+  restart_block(4, round);
+  ctl_desc_accepts.delete();
+  ctl_desc_addresses.delete();
+  ctl_desc_lasts.delete();
+  ctl_table_lasts.delete();
+  u_hbm.set_latency(latency, latency);
+  u_hbm.set_r_stalls(0);
+  u_hbm.set_ready(100, 100, 100);
+  u_hbm.set_b_latency(1);
+  host.setup_ring(3);
+  host.write_ok(RSY_DD_REG_IRQ_ENABLE, (1 << RSY_DD_IRQ_HALT) | (1 << RSY_DD_IRQ_ABORT_DONE));
+endtask
+
+// an APB write and the cycle of its PREADY
+task automatic ctl_write(bit [15:0] address, bit [31:0] data, output longint unsigned p,
+                         output bit slverr);
+  host.apb_write(address, data, slverr);
+  #1;
+  p = ctl_apb_cycle;
+endtask
+
+// cycles from a clock edge to the PREADY of a write started there
+task automatic ctl_lead(output longint unsigned lead);
+  longint unsigned start;
+  longint unsigned p;
+  bit slverr;
+  @(posedge clk);
+  start = cycles;
+  ctl_write(RSY_DD_REG_IRQ_STATUS, 0, p, slverr);
+  lead = p - start;
+endtask
+
+// start an access so that its PREADY falls in the target cycle
+task automatic ctl_wait_for(longint unsigned target, longint unsigned lead, string what);
+  @(posedge clk);
+  if (cycles + lead > target)
+    fail($sformatf("%0s: PREADY for cycle %0d cannot be placed, %0d is too late", what, target,
+                   cycles + lead));
+  while (cycles + lead < target) @(posedge clk);
+endtask
+
+task automatic ctl_wait_queue(ref longint unsigned events[$], input int unsigned count,
+                              string what, int unsigned limit = 5000);
+  longint unsigned start = cycles;
+  while (events.size() < count && cycles - start < limit) @(posedge clk);
+  require(events.size() >= count, $sformatf("%0s did not happen within %0d cycles", what, limit));
+endtask
+
+function automatic int ctl_offers_after(longint unsigned last_allowed,
+                                        longint unsigned last_cycle = '1);
+  int count = 0;
+  foreach (desc_offers[i])
+  if (desc_offers[i] > last_allowed && desc_offers[i] <= last_cycle) count++;
+  return count;
+endfunction
+
+function automatic rsy_dd_job ctl_job(string name);
+  return random_job(name, shape(LOG2R + 1, 0, LOG2R, 2 * BEAT_SAMPLES, 0, 2));
+endfunction
+
+// record a job whose completion B carried an error, which is never read back
+function automatic void ctl_book_unread(rsy_dd_job job);
+  host.check_memory(job);
+  void'(host.pending.pop_front());
+  host.head++;
+  host.jobs++;
+  host.out_samples += job.out_beats * DD_S;
+  host.sat_samples += job.model.saturated();
+endfunction
+
+// descriptor request withdrawn
+
+localparam int unsigned WITHDRAW_ABORT = 0;
+localparam int unsigned WITHDRAW_DISABLE = 1;
+localparam int unsigned WITHDRAW_HALT = 2;
+
+// The first job's first row AR is held at the port by ARREADY low, and the second descriptor is
+// posted so that its read waits behind it. The CTRL write follows gap cycles after the doorbell.
+task automatic withdraw_stalled(int unsigned variant, int unsigned gap, int unsigned round);
+  rsy_dd_job first;
+  rsy_dd_job second;
+  longint unsigned tail_p;
+  longint unsigned p;
+  longint unsigned first_offers;
+  bit slverr;
+  bit [31:0] value;
+  string what = $sformatf("%0s %0d cycles after the doorbell",
+                          variant == WITHDRAW_ABORT ? "ABORT" : "ENABLE cleared", gap);
+
+  ctl_restart(round, 30);
+  first = ctl_job({what, ", first"});
+  second = ctl_job({what, ", second"});
+  host.post_descriptor(first);
+  host.enable(1);
+  ctl_wait_queue(ctl_desc_accepts, 1, {what, ": first descriptor read"});
+  u_hbm.set_ready(0, 100, 100);
+  while (!first.row_read_seen) @(posedge clk);
+  host.idle(4);
+  require(first.row_bursts == 0, {what, ": the row AR was accepted with ARREADY low"});
+
+  host.post_descriptor(second, 0);
+  host.rung_tail = host.tail;
+  ctl_write(RSY_DD_REG_DESC_TAIL, 32'(host.tail), tail_p, slverr);
+  repeat (gap) @(posedge clk);
+  irq_watch = 1;
+  ctl_write(RSY_DD_REG_CTRL, variant == WITHDRAW_ABORT ? 1 << RSY_DD_CTRL_ABORT : 0, p, slverr);
+  first_offers = desc_offers.size();
+  host.idle(20);
+  u_hbm.set_ready(100, 100, 100);
+
+  if (variant == WITHDRAW_ABORT) begin
+    while (!irq_seen && cycles - p < 20000) @(posedge clk);
+    require(irq_seen, {what, ": no ABORT_DONE interrupt"});
+    settle_aborted(first, p);
+    require(first.status == RSY_DD_ST_ABORTED, $sformatf("%0s: first job status %0d", what,
+                                                          first.status));
+    host.read_ok(RSY_DD_REG_STATUS, value);
+    require(value == ((1 << RSY_DD_STS_IDLE) | (1 << RSY_DD_STS_ABORT_DONE)), $sformatf(
+            "%0s: STATUS 0x%02h after the abort", what, value));
+    expect_irq_exact((1 << RSY_DD_IRQ_DONE) | (1 << RSY_DD_IRQ_JOB_ERROR)
+                     | (1 << RSY_DD_IRQ_ABORT_DONE), what);
+  end else begin
+    host.wait_completion(first);
+    wait_status(RSY_DD_STS_IDLE, 1, what);
+    host.read_expect(RSY_DD_REG_STATUS, 1 << RSY_DD_STS_IDLE, what);
+    expect_irq_exact(1 << RSY_DD_IRQ_DONE, what);
+  end
+  irq_watch = 0;
+  host.idle(200);
+  require(ctl_offers_after(p + 2) == 0, $sformatf(
+          "%0s: descriptor AR first offered %0d cycles after the CTRL write's PREADY", what,
+          (desc_offers.size() > 0) ? desc_offers[desc_offers.size()-1] - p : 0));
+  require(desc_offers.size() == first_offers && ctl_desc_accepts.size() == 1, $sformatf(
+          "%0s: %0d descriptor reads, the second was not withdrawn", what,
+          ctl_desc_accepts.size()));
+  require(second.row_bursts == 0 && !second.record_offered, {what, ": the second job ran"});
+
+  host.enable(1);
+  host.wait_all();
+  host.final_checks();
+  require(ctl_desc_addresses.size() >= 2 && ctl_desc_addresses[1] == second.slot, $sformatf(
+          "%0s: fetching resumed at 0x%0h, not at the second slot 0x%0h", what,
+          ctl_desc_addresses.size() >= 2 ? ctl_desc_addresses[1] : 0, second.slot));
+  require(first.status == (variant == WITHDRAW_ABORT ? RSY_DD_ST_ABORTED : RSY_DD_ST_OK)
+          && second.status == RSY_DD_ST_OK, {what, ": job status"});
+  progress($sformatf("%0s: doorbell PREADY %0d, CTRL PREADY %0d", what, tail_p, p));
+endtask
+
+// The first job's completion B halts the ring, and the second descriptor's doorbell lands at
+// offset cycles from that B. A reference of 0 runs the first job alone to time the B.
+task automatic withdraw_halt(int offset, int unsigned round, longint unsigned reference,
+                             output longint unsigned b_cycle, output int landed);
+  rsy_dd_job first;
+  rsy_dd_job second;
+  rsy_dd_job again;
+  longint unsigned base;
+  longint unsigned lead;
+  longint unsigned tail_p;
+  longint unsigned b;
+  bit slverr;
+  bit [31:0] value;
+  string what = $sformatf("halt with the doorbell at B%0s%0d", offset < 0 ? "" : "+", offset);
+
+  ctl_restart(round, 30);
+  first = ctl_job({what, ", first"});
+  second = ctl_job({what, ", second"});
+  host.post_descriptor(first);
+  u_hbm.inject_write_error(1, SLVERR, first.slot, first.slot + 64);
+  ctl_lead(lead);
+  host.enable(1);
+  base = cycles;
+  irq_watch = 1;
+  landed = 0;
+  if (reference != 0) begin
+    host.post_descriptor(second, 0);
+    host.rung_tail = host.tail;
+    ctl_wait_for(longint'(base) + longint'(reference) + offset, lead, what);
+    ctl_write(RSY_DD_REG_DESC_TAIL, 32'(host.tail), tail_p, slverr);
+  end
+  while (!first.record_done && cycles - base < 20000) @(posedge clk);
+  require(first.record_done && first.record_resp == SLVERR, {what, ": no error B on the record"});
+  b = first.record_b;
+  b_cycle = b - base;
+  if (reference == 0) return;
+  landed = int'(tail_p) - int'(b);
+
+  host.idle(300);
+  require(ctl_offers_after(b + 2) == 0, $sformatf(
+          "%0s: descriptor AR first offered %0d cycles after the halting B", what,
+          desc_offers[desc_offers.size()-1] - b));
+  require(irq_seen, {what, ": no HALT interrupt"});
+  host.read_ok(RSY_DD_REG_STATUS, value);
+  require(value[RSY_DD_STS_HALT_COMPLETION] && !value[RSY_DD_STS_HALT_DESC]
+          && !value[RSY_DD_STS_ABORT_DONE], $sformatf("%0s: STATUS 0x%02h", what, value));
+  require(ctl_desc_lasts.size() == ctl_desc_accepts.size(), $sformatf(
+          "%0s: %0d descriptor reads accepted, %0d returned", what, ctl_desc_accepts.size(),
+          ctl_desc_lasts.size()));
+  require(second.row_bursts == 0 && !second.record_offered, {what, ": a job ran on a halted ring"});
+  irq_watch = 0;
+  ctl_book_unread(first);
+
+  restart_ring(3);
+  expect_irq_exact((1 << RSY_DD_IRQ_DONE) | (1 << RSY_DD_IRQ_HALT), what);
+  again = repost_copy(second, {what, ", second again"});
+  host.post_descriptor(again);
+  host.wait_all();
+  host.final_checks();
+  require(again.status == RSY_DD_ST_OK, {what, ": the reposted job did not complete OK"});
+  progress($sformatf("%0s: doorbell PREADY %0d, B %0d, %0d descriptor reads before the restart",
+                     what, tail_p, b, ctl_desc_accepts.size()));
+endtask
+
+task automatic test_desc_withdraw();
+  longint unsigned reference;
+  int landed;
+  int unsigned round = 0;
+  bit seen[int];
+
+  for (int unsigned gap = 0; gap < 6; gap++) begin
+    withdraw_stalled(WITHDRAW_ABORT, gap, round++);
+    withdraw_stalled(WITHDRAW_DISABLE, gap, round++);
+  end
+
+  withdraw_halt(0, round++, 0, reference, landed);
+  for (int offset = -8; offset <= 4; offset++) begin
+    longint unsigned unused;
+    withdraw_halt(offset, round++, reference, unused, landed);
+    seen[landed] = 1;
+  end
+  for (int offset = -3; offset <= 3; offset++)
+  require(seen.exists(offset), $sformatf("no round put the doorbell's PREADY at B%0s%0d",
+                                         offset < 0 ? "" : "+", offset));
+  $display("%0s: %0d rounds, halt doorbells from B%0d to B+%0d", test_name, round,
+           seen.first(landed) ? landed : 0, seen.last(landed) ? landed : 0);
+endtask
+
+task automatic run_ctl_tests(input string name, output bit handled);
+  handled = 1;
+  case (name)
+    "desc_withdraw": test_desc_withdraw();
+    default: handled = 0;
+  endcase
+endtask
