@@ -263,10 +263,107 @@ task automatic test_desc_withdraw();
            seen.first(landed) ? landed : 0, seen.last(landed) ? landed : 0);
 endtask
 
+// descriptor read error against an abort
+
+// The descriptor read's last beat carries resp and comes offset cycles after the ABORT write's
+// PREADY P. A reference of 0 runs without an abort or error, to time the read.
+task automatic error_at_abort(bit [1:0] resp, int offset, int unsigned round,
+                              longint unsigned reference, output longint unsigned last_beat,
+                              output int landed);
+  rsy_dd_job job;
+  rsy_dd_job again;
+  longint unsigned lead;
+  longint unsigned a;
+  longint unsigned p;
+  longint unsigned d;
+  bit slverr;
+  bit halted;
+  bit [31:0] value;
+  string what = $sformatf("%0s on the last descriptor beat at P%0s%0d",
+                          resp == SLVERR ? "SLVERR" : "DECERR", offset < 0 ? "" : "+", offset);
+
+  ctl_restart(round, 60);
+  job = ctl_job(what);
+  host.post_descriptor(job, 0);
+  ctl_lead(lead);
+  if (reference != 0)
+    u_hbm.inject_read_error(1, resp, DESC_BEATS - 1, RSY_DD_DESC_ID, RSY_DD_DESC_ID);
+  host.ring_doorbell();
+  host.enable(1);
+  ctl_wait_queue(ctl_desc_accepts, 1, {what, ": descriptor read"});
+  a = ctl_desc_accepts[0];
+  if (reference == 0) begin
+    ctl_wait_queue(ctl_desc_lasts, 1, {what, ": descriptor beat"});
+    last_beat = ctl_desc_lasts[0] - a;
+    landed = 0;
+    host.wait_all();
+    return;
+  end
+
+  irq_watch = 1;
+  ctl_wait_for(longint'(a) + longint'(reference) - offset, lead, what);
+  ctl_write(RSY_DD_REG_CTRL, 1 << RSY_DD_CTRL_ABORT, p, slverr);
+  ctl_wait_queue(ctl_desc_lasts, 1, {what, ": descriptor beat"});
+  d = ctl_desc_lasts[0];
+  landed = int'(d) - int'(p);
+  halted = d < p;
+  while (!irq_seen && cycles - p < 5000) @(posedge clk);
+  require(irq_seen, {what, ": no interrupt"});
+  host.idle(100);
+  irq_watch = 0;
+
+  host.read_ok(RSY_DD_REG_STATUS, value);
+  require(value == ((1 << RSY_DD_STS_IDLE) | (1 << RSY_DD_STS_ABORT_DONE)
+                    | (halted << RSY_DD_STS_HALT_DESC)), $sformatf(
+          "%0s: beat at P%0s%0d, STATUS 0x%02h, expected ABORT_DONE and IDLE%0s", what,
+          landed < 0 ? "" : "+", landed, value, halted ? " and HALT_DESC" : ""));
+  expect_irq_exact((halted << RSY_DD_IRQ_HALT) | (1 << RSY_DD_IRQ_ABORT_DONE), what);
+  require(ctl_desc_accepts.size() == 1 && job.row_bursts == 0, {what, ": fetched or ran"});
+
+  if (halted) begin
+    restart_ring(3);
+    again = repost_copy(job, {what, ", again"});
+    host.post_descriptor(again);
+  end else begin
+    host.enable(1);
+    again = job;
+  end
+  host.wait_all();
+  host.final_checks();
+  require(again.status == RSY_DD_ST_OK, {what, ": the job did not complete OK after the restart"});
+  require(ctl_desc_addresses.size() == 2 && ctl_desc_addresses[1] == again.slot, $sformatf(
+          "%0s: %0d descriptor reads, the restart did not fetch its slot", what,
+          ctl_desc_addresses.size()));
+  progress($sformatf("%0s: P %0d, last beat %0d, %0s", what, p, d, halted ? "halted" : "dropped"));
+endtask
+
+task automatic test_desc_error_abort();
+  longint unsigned reference;
+  longint unsigned unused;
+  int landed;
+  int unsigned round = 0;
+  bit [1:0] responses[2] = '{SLVERR, DECERR};
+
+  error_at_abort(SLVERR, 0, round++, 0, reference, landed);
+  foreach (responses[r]) begin
+    bit seen[int];
+    for (int offset = -4; offset <= 2; offset++) begin
+      error_at_abort(responses[r], offset, round++, reference, unused, landed);
+      seen[landed] = 1;
+    end
+    for (int offset = -4; offset <= 2; offset++)
+    require(seen.exists(offset), $sformatf("no round put the beat at P%0s%0d",
+                                           offset < 0 ? "" : "+", offset));
+  end
+  $display("%0s: %0d rounds, descriptor beat %0d cycles after its AR", test_name, round,
+           reference);
+endtask
+
 task automatic run_ctl_tests(input string name, output bit handled);
   handled = 1;
   case (name)
     "desc_withdraw": test_desc_withdraw();
+    "desc_error_abort": test_desc_error_abort();
     default: handled = 0;
   endcase
 endtask
