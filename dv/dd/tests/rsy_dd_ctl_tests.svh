@@ -359,11 +359,127 @@ task automatic test_desc_error_abort();
            reference);
 endtask
 
+// BUSY of a held table descriptor
+
+// ENABLE is cleared while the descriptor read is open. A STATUS read, or a DESC_SIZE write,
+// then has its PREADY offset cycles after the descriptor's last beat. A reference of 0 runs
+// without a probe to time the beats.
+task automatic table_busy_probe(bit write, int offset, int unsigned round,
+                                longint unsigned desc_reference, longint unsigned table_reference,
+                                output longint unsigned desc_last,
+                                output longint unsigned table_last, output int state);
+  rsy_dd_job job;
+  longint unsigned lead;
+  longint unsigned a;
+  longint unsigned p;
+  longint unsigned d;
+  longint unsigned t;
+  bit slverr;
+  bit busy;
+  bit [31:0] value;
+  string what = $sformatf("%0s at the descriptor beat%0s%0d", write ? "DESC_SIZE write" :
+                          "STATUS read", offset < 0 ? "" : "+", offset);
+
+  ctl_restart(round, 40);
+  job = table_job(what, LOG2R + 1, 2 * BEAT_SAMPLES);
+  host.post_descriptor(job, 0);
+  ctl_lead(lead);
+  host.ring_doorbell();
+  host.enable(1);
+  ctl_wait_queue(ctl_desc_accepts, 1, {what, ": descriptor read"});
+  a = ctl_desc_accepts[0];
+  host.enable(0);
+  require(ctl_desc_lasts.size() == 0, {what, ": ENABLE cleared after the descriptor returned"});
+  state = 0;
+
+  if (desc_reference == 0) begin
+    ctl_wait_queue(ctl_desc_lasts, 1, {what, ": descriptor beat"});
+    ctl_wait_queue(ctl_table_lasts, 1, {what, ": first table burst with ENABLE clear"});
+    desc_last = ctl_desc_lasts[0] - a;
+    table_last = ctl_table_lasts[0] - a;
+    return;
+  end
+
+  ctl_wait_for(longint'(a) + longint'(desc_reference) + offset, lead, what);
+  if (write) ctl_write(RSY_DD_REG_DESC_SIZE, 3, p, slverr);
+  else begin
+    host.apb_read(RSY_DD_REG_STATUS, value, slverr);
+    #1;
+    p = ctl_apb_cycle;
+  end
+  ctl_wait_queue(ctl_table_lasts, 1, {what, ": first table burst"});
+  d = ctl_desc_lasts[0];
+  t = ctl_table_lasts[0];
+  busy = write ? slverr : value[RSY_DD_STS_BUSY];
+  state = busy ? 1 : 2;
+
+  // A probe up to the table burst's last beat must see BUSY. The specification gives no time for
+  // BUSY to fall after that beat, so IDLE is required only from 8 cycles after it, the bound it
+  // gives for validation.
+  if (p >= d && p <= t) begin
+    if (write)
+      require(slverr, $sformatf("%0s: ring write accepted %0d cycles before the table burst returned",
+                                what, t - p));
+    else require(value[RSY_DD_STS_BUSY] && !value[RSY_DD_STS_IDLE], $sformatf(
+                 "%0s: STATUS 0x%02h %0d cycles before the table burst returned", what, value,
+                 t - p));
+  end
+  if (p >= t + 8) begin
+    if (write)
+      require(!slverr, $sformatf("%0s: ring write refused %0d cycles after the table burst returned",
+                                 what, p - t));
+    else require(!value[RSY_DD_STS_BUSY] && value[RSY_DD_STS_IDLE], $sformatf(
+                 "%0s: STATUS 0x%02h %0d cycles after the table burst returned", what, value,
+                 p - t));
+  end
+  if (!write) require(!slverr && value[RSY_DD_STS_HALT_DESC +: 2] == 0
+                      && !value[RSY_DD_STS_ABORT_DONE], $sformatf("%0s: STATUS 0x%02h", what,
+                                                                   value));
+  host.read_expect(RSY_DD_REG_DESC_TAIL, (write && !slverr) ? 0 : 1, {what, ", DESC_TAIL"});
+  host.read_expect(RSY_DD_REG_DESC_SIZE, 3, {what, ", DESC_SIZE"});
+  require(job.row_bursts == 0 && !job.record_offered,
+          {what, ": the job started with ENABLE clear"});
+  if (p >= t + 8 && !write) begin
+    host.enable(1);
+    host.wait_all();
+    host.final_checks();
+    require(job.status == RSY_DD_ST_OK, {what, ": the held job did not complete OK"});
+  end
+  desc_last = d - a;
+  table_last = t - a;
+  progress($sformatf("%0s: beat %0d, table beat %0d, PREADY %0d, %0s", what, d, t, p,
+                     busy ? "busy" : "idle"));
+endtask
+
+task automatic test_table_busy();
+  longint unsigned desc_reference;
+  longint unsigned table_reference;
+  longint unsigned d;
+  longint unsigned t;
+  int state;
+  int unsigned round = 0;
+  int last_busy[2] = '{-100, -100};
+  int first_idle[2] = '{1000, 1000};
+
+  table_busy_probe(0, 0, round++, 0, 0, desc_reference, table_reference, state);
+  require(table_reference > desc_reference, "the table burst came before the descriptor");
+  for (int offset = 0; offset <= int'(table_reference - desc_reference) + 12; offset++)
+  for (int write = 0; write < 2; write++) begin
+    table_busy_probe(write, offset, round++, desc_reference, table_reference, d, t, state);
+    if (state == 1 && offset > last_busy[write]) last_busy[write] = offset;
+    if (state == 2 && offset < first_idle[write]) first_idle[write] = offset;
+  end
+  $display("%0s: %0d rounds, table burst returned %0d cycles after the descriptor, last busy probe at %0d (read) and %0d (write), first idle at %0d and %0d",
+           test_name, round, table_reference - desc_reference, last_busy[0], last_busy[1],
+           first_idle[0], first_idle[1]);
+endtask
+
 task automatic run_ctl_tests(input string name, output bit handled);
   handled = 1;
   case (name)
     "desc_withdraw": test_desc_withdraw();
     "desc_error_abort": test_desc_error_abort();
+    "table_busy": test_table_busy();
     default: handled = 0;
   endcase
 endtask
