@@ -474,12 +474,174 @@ task automatic test_table_busy();
            first_idle[0], first_idle[1]);
 endtask
 
+// ENABLE written during an abort
+
+// a running job aborted with the next one held, then ENABLE while the abort is in progress
+task automatic enable_during_abort();
+  rsy_dd_job first;
+  rsy_dd_job held;
+  rsy_dd_job extra;
+  longint unsigned p;
+  longint unsigned p_enable;
+  longint unsigned resumed;
+  bit slverr;
+  bit [31:0] value;
+  int offers;
+
+  ctl_restart(0, 30);
+  slow_memory();
+  host.write_ok(RSY_DD_REG_IRQ_ENABLE, 1 << RSY_DD_IRQ_ABORT_DONE);
+  first = random_job("aborted", shape(LOG2R + 2, 0, LOG2R, 16 * BEAT_SAMPLES, 0, 2));
+  held = random_job("held at the abort", shape(LOG2R + 1, 1, 2, 4 * BEAT_SAMPLES, 1, 1));
+  extra = random_job("after ABORT_DONE", shape(LOG2R + 1, 0, LOG2R, 2 * BEAT_SAMPLES, 0, 1));
+  host.post_descriptor(first, 0);
+  host.post_descriptor(held, 0);
+  host.ring_doorbell();
+  host.enable(1);
+  wait_traffic(first);
+  irq_watch = 1;
+  ctl_write(RSY_DD_REG_CTRL, 1 << RSY_DD_CTRL_ABORT, p, slverr);
+  ctl_write(RSY_DD_REG_CTRL, 1 << RSY_DD_CTRL_ENABLE, p_enable, slverr);
+  require(!irq_seen && u_hbm.reads.size() + u_hbm.write_outstanding > 0,
+          "the abort completed before ENABLE was written");
+  offers = desc_offers.size();
+
+  while (!irq_seen && cycles - p < 40000) @(posedge clk);
+  require(irq_seen, "no ABORT_DONE interrupt");
+  require(irq_reads_open == 0 && irq_writes_open == 0, $sformatf(
+          "ABORT_DONE with %0d reads and %0d writes open", irq_reads_open, irq_writes_open));
+  require(ctl_offers_after(p + 2, irq_cycle - 1) == 0, "descriptor read before ABORT_DONE");
+  while (desc_offers.size() == offers && cycles - irq_cycle < 200) @(posedge clk);
+  require(desc_offers.size() > offers, "no descriptor fetch after ABORT_DONE with ENABLE written");
+  resumed = (desc_offers.size() > offers) ? desc_offers[offers] : 0;
+  host.read_ok(RSY_DD_REG_STATUS, value);
+  require(value[RSY_DD_STS_ABORT_DONE], $sformatf(
+          "STATUS 0x%02h after an abort with ENABLE written during it", value));
+  host.read_expect(RSY_DD_REG_CTRL, 1 << RSY_DD_CTRL_ENABLE, "CTRL after the abort");
+
+  settle_aborted(first, p);
+  host.wait_completion(held);
+  require(held.status == RSY_DD_ST_OK, "the held job did not complete OK");
+  require(ctl_desc_addresses[ctl_desc_addresses.size()-1] == held.slot, $sformatf(
+          "fetch resumed at 0x%0h, the held slot is 0x%0h",
+          ctl_desc_addresses[ctl_desc_addresses.size()-1], held.slot));
+  host.read_ok(RSY_DD_REG_STATUS, value);
+  require(value[RSY_DD_STS_ABORT_DONE], $sformatf("STATUS 0x%02h after the held job", value));
+
+  // a CTRL write without ENABLE leaves the bit, the next that sets ENABLE clears it
+  host.enable(0);
+  host.read_ok(RSY_DD_REG_STATUS, value);
+  require(value[RSY_DD_STS_ABORT_DONE], $sformatf("STATUS 0x%02h after CTRL 0", value));
+  host.enable(1);
+  host.read_ok(RSY_DD_REG_STATUS, value);
+  require(!value[RSY_DD_STS_ABORT_DONE], $sformatf("STATUS 0x%02h after CTRL 1", value));
+  irq_watch = 0;
+  expect_irq_bits(1 << RSY_DD_IRQ_ABORT_DONE, "abort with ENABLE during it");
+  host.post_descriptor(extra);
+  host.wait_all();
+  host.final_checks();
+  require(extra.status == RSY_DD_ST_OK, "the job after ABORT_DONE did not complete OK");
+  $display("%0s: abort P %0d, ENABLE P %0d, ABORT_DONE interrupt %0d, fetch %0d, first job status %0d",
+           test_name, p, p_enable, irq_cycle, resumed, first.status);
+endtask
+
+// An abort while only a descriptor read is open completes when the read returns. ENABLE is
+// then written with its PREADY offset cycles from the first cycle of the interrupt.
+task automatic enable_at_completion(int offset, int unsigned round, longint unsigned reference,
+                                    output longint unsigned done_at, output int landed,
+                                    output bit kept);
+  rsy_dd_job job;
+  longint unsigned lead;
+  longint unsigned a;
+  longint unsigned p;
+  longint unsigned p_enable;
+  bit slverr;
+  bit [31:0] value;
+  string what = $sformatf("ENABLE at ABORT_DONE%0s%0d", offset < 0 ? "" : "+", offset);
+
+  ctl_restart(round, 60);
+  job = ctl_job(what);
+  host.post_descriptor(job, 0);
+  ctl_lead(lead);
+  host.ring_doorbell();
+  host.enable(1);
+  ctl_wait_queue(ctl_desc_accepts, 1, {what, ": descriptor read"});
+  a = ctl_desc_accepts[0];
+  irq_watch = 1;
+  ctl_write(RSY_DD_REG_CTRL, 1 << RSY_DD_CTRL_ABORT, p, slverr);
+  landed = 0;
+  kept = 0;
+  if (reference == 0) begin
+    while (!irq_seen && cycles - p < 5000) @(posedge clk);
+    require(irq_seen, {what, ": no ABORT_DONE interrupt"});
+    done_at = irq_cycle - a;
+    progress($sformatf("%0s: descriptor AR %0d, abort P %0d, ABORT_DONE interrupt %0d", what, a,
+                       p, irq_cycle));
+    return;
+  end
+
+  ctl_wait_for(longint'(a) + longint'(reference) + offset, lead, what);
+  ctl_write(RSY_DD_REG_CTRL, 1 << RSY_DD_CTRL_ENABLE, p_enable, slverr);
+  while (!irq_seen && cycles - p < 5000) @(posedge clk);
+  require(irq_seen, {what, ": no ABORT_DONE interrupt"});
+  landed = int'(p_enable) - int'(irq_cycle);
+  host.read_ok(RSY_DD_REG_STATUS, value);
+  kept = value[RSY_DD_STS_ABORT_DONE];
+  progress($sformatf("%0s: descriptor AR %0d, abort P %0d, ENABLE P %0d, ABORT_DONE interrupt %0d, STATUS 0x%02h",
+                     what, a, p, p_enable, irq_cycle, value));
+  require(ctl_offers_after(p + 2, irq_cycle - 1) == 0,
+          {what, ": descriptor read before ABORT_DONE"});
+  while (ctl_offers_after(p + 2) == 0 && cycles - p_enable < 200) @(posedge clk);
+  require(ctl_offers_after(p + 2) > 0, {what, ": no fetch after ABORT_DONE with ENABLE written"});
+
+  // ABORT_DONE rises in the interrupt's first cycle or the one before it
+  if (landed <= -3)
+    require(kept, $sformatf("%0s: ENABLE PREADY %0d cycles before ABORT_DONE cleared it", what,
+                            -landed));
+  if (landed >= -1)
+    require(!kept, $sformatf("%0s: ENABLE PREADY at ABORT_DONE%0s%0d left it set", what,
+                             landed < 0 ? "" : "+", landed));
+  expect_irq_bits(1 << RSY_DD_IRQ_ABORT_DONE, what);
+  irq_watch = 0;
+  host.wait_all();
+  host.final_checks();
+  require(job.status == RSY_DD_ST_OK, {what, ": the job did not complete OK"});
+  if (kept) begin
+    host.read_ok(RSY_DD_REG_STATUS, value);
+    require(value[RSY_DD_STS_ABORT_DONE], $sformatf("%0s: STATUS 0x%02h after the job", what,
+                                                    value));
+    host.enable(1);
+    host.read_ok(RSY_DD_REG_STATUS, value);
+    require(!value[RSY_DD_STS_ABORT_DONE], $sformatf("%0s: STATUS 0x%02h after ENABLE again",
+                                                     what, value));
+  end
+endtask
+
+task automatic test_abort_enable();
+  longint unsigned reference;
+  longint unsigned unused;
+  int landed;
+  bit kept;
+  int unsigned round = 1;
+  string outcome = "";
+
+  enable_during_abort();
+  enable_at_completion(0, round++, 0, reference, landed, kept);
+  for (int offset = -6; offset <= 2; offset++) begin
+    enable_at_completion(offset, round++, reference, unused, landed, kept);
+    outcome = {outcome, $sformatf(" %0d:%0s", landed, kept ? "kept" : "cleared")};
+  end
+  $display("%0s: ENABLE PREADY against the ABORT_DONE interrupt, STATUS.ABORT_DONE after:%0s",
+           test_name, outcome);
+endtask
+
 task automatic run_ctl_tests(input string name, output bit handled);
   handled = 1;
   case (name)
     "desc_withdraw": test_desc_withdraw();
     "desc_error_abort": test_desc_error_abort();
     "table_busy": test_table_busy();
+    "abort_enable": test_abort_enable();
     default: handled = 0;
   endcase
 endtask
