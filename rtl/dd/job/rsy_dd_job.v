@@ -240,9 +240,9 @@ module rsy_dd_job (
       && (fetch_ptr_q != regs_desc_tail) && !prep_q && !job_desc_req && !desc_out_q && !check_busy
       && !held_q;
 
-  // A request whose AR has not been offered is withdrawn when fetching stops. One
+  // a request whose AR has not been offered is withdrawn when fetching stops; one
   // already offered is still accepted, even after a withdrawal, and a request made
-  // again for the same slot meanwhile is answered by that read.
+  // again for the same slot meanwhile is answered by that read
   assign desc_stop = !regs_enable || halted || abort_busy_q || ctrl_event || done_error;
 
   // the slot is masked a cycle ahead of the address add

@@ -174,8 +174,8 @@ module rsy_dd_regs (
 
   // The address is taken in the setup phase, which APB holds for one cycle before
   // every access phase, so the input delay of PADDR stays off the read mux.
-  // An access whose setup phase was lost to reset takes it in its first access
-  // cycle instead, from the port that APB holds stable, and answers a cycle later.
+  // an access whose setup phase was lost to reset takes it in its first access
+  // cycle instead, from the port that APB holds stable, and answers a cycle later
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       paddr_q <= {(RSY_DD_APB_AW - 2) {1'b0}};
