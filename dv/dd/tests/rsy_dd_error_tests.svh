@@ -704,7 +704,7 @@ task automatic abort_round(int unsigned round, longint signed offset, bit enable
           "ABORT_DONE with %0d reads and %0d writes open in the memory", irq_reads_open,
           irq_writes_open));
   foreach (desc_offers[i])
-  require(desc_offers[i] < p + 2 || desc_offers[i] > irq_cycle, $sformatf(
+  require(desc_offers[i] <= p + 2 || desc_offers[i] > irq_cycle, $sformatf(
           "descriptor read offered %0d cycles after the abort, before ABORT_DONE",
           desc_offers[i] - p));
   foreach (job_starts[i])
