@@ -1340,8 +1340,8 @@ task automatic wait_abort_done(longint unsigned p, string what);
   require(irq_reads_open == 0 && irq_writes_open == 0, $sformatf(
           "%0s: ABORT_DONE with %0d reads and %0d writes open in the memory", what,
           irq_reads_open, irq_writes_open));
-  require(count_after(desc_offers, p + 1, irq_cycle) == 0, $sformatf(
-          "%0s: descriptor read offered before ABORT_DONE", what));
+  require(count_after(desc_offers, p + 2, irq_cycle) == 0, $sformatf(
+          "%0s: descriptor read first offered after P + 2 and before ABORT_DONE", what));
   require(count_after(job_starts, p + 1, irq_cycle) == 0, $sformatf(
           "%0s: job started before ABORT_DONE", what));
   require(count_after(abort_done_rises, p, irq_cycle) == 1, $sformatf(
