@@ -699,6 +699,7 @@ bit [15:0] busy_recent = 0;
 bit [15:0] may_busy_recent = 0;
 bit [15:0] idle_recent = 0;
 bit [15:0] may_idle_recent = 0;
+bit [15:0] held_only_recent = 0;
 
 // a descriptor is validated within the specification's 8 cycles of its last beat
 int unsigned validating;
@@ -709,10 +710,71 @@ always @(posedge clk) begin
   else if (validating != 0) validating <= validating - 1;
 end
 
+// a held valid descriptor with Table set, from the cycle after its descriptor's last beat to
+// the last beat of its first table burst, or to an abort. A descriptor read whose last beat
+// comes at or after the ABORT write's PREADY cycle P, and whose AR was first offered by P + 2,
+// is dropped and not held.
+bit table_held = 0;
+bit held_abort_seen = 0;
+bit held_desc_error = 0;
+bit held_offer_waiting = 0;
+longint unsigned held_abort_at;
+longint unsigned held_desc_offer;
+longint unsigned held_desc_address;
+longint unsigned held_table_base;
+longint unsigned held_table_ars[$];
+
 always @(posedge clk) begin
-  automatic bit busy = u_dut.job_active === 1'b1 || u_hbm.reads.size() > 0
+  automatic bit held = table_held;
+  if (in_reset) begin
+    held = 0;
+    held_abort_seen = 0;
+    held_desc_error = 0;
+    held_offer_waiting = 0;
+    held_table_ars.delete();
+  end else begin
+    if (host_if.psel === 1'b1 && host_if.penable === 1'b1 && host_if.pready === 1'b1
+        && host_if.pwrite === 1'b1 && host_if.paddr[15:2] == RSY_DD_REG_CTRL[15:2]
+        && host_if.pwdata[RSY_DD_CTRL_ABORT]) begin
+      held_abort_seen = 1;
+      held_abort_at = cycles;
+      held = 0;
+    end
+    if (axi_arvalid === 1'b1 && !held_offer_waiting && axi_arid == RSY_DD_DESC_ID)
+      held_desc_offer = cycles;
+    held_offer_waiting = axi_arvalid === 1'b1 && axi_arready !== 1'b1;
+    if (axi_arvalid === 1'b1 && axi_arready === 1'b1) begin
+      if (axi_arid == RSY_DD_DESC_ID) held_desc_address = axi_araddr;
+      if (axi_arid == RSY_DD_TABLE_ID) held_table_ars.push_back(axi_araddr);
+    end
+    if (axi_rvalid === 1'b1 && axi_rready === 1'b1 && axi_rid == RSY_DD_DESC_ID) begin
+      if (axi_rresp != RSY_DD_RESP_OKAY) held_desc_error = 1;
+      if (axi_rlast === 1'b1) begin
+        if (!held_desc_error && !(held_abort_seen && held_desc_offer <= held_abort_at + 2))
+          foreach (monitor.order[i])
+          if (monitor.order[i].slot == held_desc_address) begin
+            if (monitor.order[i].desc.use_table && monitor.order[i].model.rule == 0) begin
+              held = 1;
+              held_table_base = monitor.order[i].desc.table_base;
+            end
+            break;
+          end
+        held_desc_error = 0;
+      end
+    end
+    if (axi_rvalid === 1'b1 && axi_rready === 1'b1 && axi_rid == RSY_DD_TABLE_ID
+        && axi_rlast === 1'b1 && held_table_ars.size() > 0)
+      if (held_table_ars.pop_front() == held_table_base) held = 0;
+  end
+  table_held <= held;
+end
+
+always @(posedge clk) begin
+  automatic bit open = u_dut.job_active === 1'b1 || u_hbm.reads.size() > 0
       || u_hbm.write_outstanding > 0;
+  automatic bit busy = open || table_held;
   automatic bit may_busy = busy || validating != 0;
+  held_only_recent <= {held_only_recent[14:0], table_held && !open};
   busy_recent <= {busy_recent[14:0], busy};
   may_busy_recent <= {may_busy_recent[14:0], may_busy};
   idle_recent <= {idle_recent[14:0], !may_busy && u_dut.regs_enable !== 1'b1};
@@ -720,6 +782,7 @@ always @(posedge clk) begin
 end
 
 int unsigned status_polls[4];
+int unsigned held_polls = 0;
 
 task automatic poll_status();
   bit [31:0] status;
@@ -741,6 +804,7 @@ task automatic poll_status();
   if (!status[RSY_DD_STS_IDLE] && (~idle_recent & window) == 0)
     fail($sformatf("STATUS 0x%02h not idle with ENABLE and BUSY clear", status));
   status_polls[{status[RSY_DD_STS_BUSY], u_dut.job_active === 1'b1}]++;
+  if ((held_only_recent & window) == window) held_polls++;
 endtask
 
 // slots overwritten once their jobs run
@@ -794,6 +858,29 @@ task automatic test_status_busy();
     end
   join
 
+  // a held table descriptor alone: ENABLE cleared once its read is accepted, then the first
+  // table AR kept waiting
+  begin
+    rsy_dd_job job = table_job("held with its table AR waiting", LOG2R + 1, 2 * BEAT_SAMPLES);
+    longint unsigned reads = monitor.descriptor_reads;
+    host.enable(1);
+    host.post_descriptor(job);
+    while (monitor.descriptor_reads == reads) @(posedge clk);
+    u_hbm.set_ready(0, 70, 70);
+    host.enable(0);
+    while (!job.desc_returned) @(posedge clk);
+    host.idle(40);
+    repeat (4) poll_status();
+    require(!job.table_read_seen, "the first table burst was read with AR ready low");
+    busy_memory();
+    while (!job.table_read_seen) @(posedge clk);
+    host.idle(300);
+    repeat (2) poll_status();
+    require(job.row_bursts == 0, "the held table job started with ENABLE clear");
+    host.enable(1);
+    host.wait_completion(job);
+  end
+
   // read between descriptor and job start
   host.enable(1);
   for (int n = 0; n < 3; n++) begin
@@ -806,10 +893,12 @@ task automatic test_status_busy();
     host.wait_completion(job);
   end
   finish_jobs();
-  $display("%0s: STATUS polls: %0d busy with a job, %0d busy without, %0d idle", test_name,
-           status_polls[3], status_polls[2], status_polls[0]);
+  $display("%0s: STATUS polls: %0d busy with a job, %0d busy without, %0d idle, %0d with only a held table descriptor",
+           test_name, status_polls[3], status_polls[2], status_polls[0], held_polls);
   require(status_polls[3] > 0 && status_polls[2] > 0 && status_polls[0] > 0,
           "a kind of STATUS poll was never seen");
+  require(held_polls >= 4, $sformatf("%0d STATUS polls with only a held table descriptor open",
+                                     held_polls));
 endtask
 
 // the register map written out by hand, apart from the design's include files
