@@ -1262,6 +1262,22 @@ always @(posedge clk) begin
   end
 end
 
+// descriptor reads that returned an error response, by the cycle of their last beat
+longint unsigned desc_error_returns[$];
+bit desc_error_open = 0;
+
+always @(posedge clk) begin
+  if (in_reset) begin
+    desc_error_open = 0;
+  end else if (axi_rvalid === 1'b1 && axi_rready === 1'b1 && axi_rid == RSY_DD_DESC_ID) begin
+    if (axi_rresp != RSY_DD_RESP_OKAY) desc_error_open = 1;
+    if (axi_rlast === 1'b1) begin
+      if (desc_error_open) desc_error_returns.push_back(cycles);
+      desc_error_open = 0;
+    end
+  end
+end
+
 // kind 0: SLVERR on every beat of the descriptor read after a running job, kind 1: DECERR on its
 // last beat only, kind 2: SLVERR on that job's completion B
 task automatic halt_and_clear(int unsigned kind, bit [15:0] ring_register, string register_name);
@@ -1281,7 +1297,7 @@ task automatic halt_and_clear(int unsigned kind, bit [15:0] ring_register, strin
 
   host.write_ok(RSY_DD_REG_IRQ_STATUS, 32'hf);
   host.write_ok(RSY_DD_REG_IRQ_ENABLE, 1 << RSY_DD_IRQ_HALT);
-  halt_events.delete();
+  desc_error_returns.delete();
   lead = random_job({what, ", lead"}, shape(LOG2R + 2, 0, LOG2R, 4 * BEAT_SAMPLES, 0, 2));
   for (int n = 0; n < 3; n++)
     behind.push_back(random_job($sformatf("%0s, behind %0d", what, n), shape(LOG2R + 1, 1, 2,
@@ -1293,9 +1309,16 @@ task automatic halt_and_clear(int unsigned kind, bit [15:0] ring_register, strin
                                RSY_DD_DESC_ID, RSY_DD_DESC_ID, behind[0].slot, behind[0].slot + 64);
   host.ring_doorbell();
 
-  while (halt_events.size() == 0 && cycles - start < 40000) @(posedge clk);
-  require(halt_events.size() > 0, {what, ": no halt"});
-  halted_at = (halt_events.size() > 0) ? halt_events[0] : cycles;
+  // the halt counts from the completion B at the port, or from the descriptor read's error beat
+  if (kind == 2) begin
+    while (!lead.record_done && cycles - start < 40000) @(posedge clk);
+    require(lead.record_done, {what, ": no completion B"});
+    halted_at = lead.record_done ? lead.record_b : cycles;
+  end else begin
+    while (desc_error_returns.size() == 0 && cycles - start < 40000) @(posedge clk);
+    require(desc_error_returns.size() > 0, {what, ": no descriptor read error returned"});
+    halted_at = (desc_error_returns.size() > 0) ? desc_error_returns[0] : cycles;
+  end
   if (kind == 2) begin
     // the record never lands, so it is not read back
     while (!lead.record_done && cycles - start < 40000) @(posedge clk);
@@ -1315,7 +1338,7 @@ task automatic halt_and_clear(int unsigned kind, bit [15:0] ring_register, strin
   host.idle(1500);
   foreach (desc_offers[i])
   require(desc_offers[i] <= halted_at + 2, $sformatf(
-          "%0s: descriptor read offered %0d cycles after the halt", what,
+          "%0s: descriptor read offered %0d cycles after the halting response", what,
           desc_offers[i] - halted_at));
   foreach (job_starts[i])
   require(job_starts[i] <= halted_at, $sformatf("%0s: job started %0d cycles after the halt", what,
