@@ -50,9 +50,11 @@ Testbench
        on the interfaces of the specification
    * - Tests
      - ``dv/dd/tests/rsy_dd_tests.svh``, ``rsy_dd_error_tests.svh``,
-       ``rsy_dd_long_tests.svh``, ``rsy_dd_reg_tests.svh``
+       ``rsy_dd_long_tests.svh``, ``rsy_dd_reg_tests.svh``,
+       ``rsy_dd_ctl_tests.svh``
      - Functional and performance tests, error, abort and reset tests, the
-       largest job, register, control and counter tests
+       largest job, register, control and counter tests, and the cycle
+       timing of descriptor fetch, abort and BUSY
 
 A test builds each descriptor together with its rows and table, and the
 reference model computes every expected sample, burst and count before the
@@ -209,11 +211,21 @@ Jobs and controls
    * - A descriptor request not yet offered is withdrawn when ENABLE clears,
        ABORT is written or the ring halts, and an AR already offered is
        completed (Controls)
-     - ``enable_gate``, ``abort_sweep``, ``abort_twice``, ``halt_clear``;
-       job unit ``withdraw``, ``withdraw_halt``; fetch unit ``desc_wait``
-     - At the top level, no descriptor AR first offered more than two
-       cycles after the ENABLE write or the ``job_ev_halt`` pulse, nor
-       after P + 1 of an abort until ABORT_DONE. In the job bench, each
+     - ``desc_withdraw``, ``enable_gate``, ``abort_sweep``,
+       ``abort_twice``, ``halt_clear``; job unit ``withdraw``,
+       ``withdraw_halt``; fetch unit ``desc_wait``
+     - At the top level, no descriptor AR first offered later than two
+       cycles after the PREADY cycle of the ENABLE or ABORT write (until
+       ABORT_DONE after an abort), or after the completion B that halts
+       the ring. ``halt_clear`` also counts from the last beat of a
+       descriptor read that returned an error. ``desc_withdraw`` holds the
+       first job's row AR at the port with ARREADY low, so the next
+       descriptor's request waits behind it, and clears ENABLE or writes
+       ABORT 0 to 5 cycles after that descriptor's doorbell. Only the
+       first descriptor may be read before ENABLE is set again, the next
+       job must not run, and fetching must resume at its slot. It also lands the doorbell from 8
+       cycles before to 4 after a completion B that halts the ring, every
+       offset from 3 before to 3 after required. In the job bench, each
        withdrawal against the testbench's bookkeeping and
        ``a_req_withdrawn``. In the fetch bench, ``fetch_idle`` low while a
        descriptor AR waits at the port
@@ -229,19 +241,35 @@ Jobs and controls
    * - ENABLE written while an abort is in progress takes effect when the
        abort completes, with ``STATUS.ABORT_DONE`` set as usual, and the
        next CTRL write that sets ENABLE clears it (Controls)
-     - ``abort_sweep`` (one round); job unit ``abort_enable``
+     - ``abort_enable``, ``abort_sweep`` (one round); job unit
+       ``abort_enable``
      - At the top level, with ENABLE written right after the ABORT write,
        CTRL reads ENABLE set and STATUS reads ABORT_DONE set once the
-       interrupt has come, and the ring fetches again. In the job
+       interrupt has come, and the ring fetches again. ``abort_enable``
+       also requires no fetch before the interrupt, fetching resumed at the
+       held slot, ABORT_DONE still set after the held job and after a CTRL
+       write of 0, and cleared by the next write of ENABLE. It then puts
+       the ENABLE write's PREADY from 6 cycles before to 2 after the
+       ABORT_DONE interrupt of an abort that waits only on a descriptor
+       read. ABORT_DONE must stay set when the write came 3 or more cycles
+       before the interrupt and be cleared when it came at most one cycle
+       before, and the job must complete OK. In the job
        bench, ``job_abort_done`` set at the end of every such abort and
        cleared by the next ``regs_enable_set``, ``a_abort_done_cleared`` and
        ``a_abort_done_kept``
    * - A descriptor read whose last beat comes before the abort's PREADY
        cycle has returned, so its error halts the ring, and one whose last
        beat comes in that cycle or later is dropped (Controls)
-     - ``abort_dropped_reads``; job unit ``abort``, ``abort_halt``
-     - At the top level, a descriptor read still open when the abort write
-       completes is dropped with its SLVERR, without a halt. In the job
+     - ``desc_error_abort``, ``abort_dropped_reads``; job unit ``abort``,
+       ``abort_halt``
+     - At the top level, ``desc_error_abort`` puts an SLVERR or a DECERR
+       on the descriptor read's last beat at every cycle from P - 4 to
+       P + 2. A beat before P must halt the ring with ``HALT_DESC`` and
+       the HALT interrupt, a beat in P or later must be dropped without a
+       halt, ABORT_DONE must come in both cases, and the job must complete
+       OK after the restart or ENABLE. In ``abort_dropped_reads`` a
+       descriptor read still open when the abort write completes is
+       dropped with its SLVERR, without a halt. In the job
        bench, an error read whose last beat reaches the unit in the cycle of
        ``regs_abort`` halts the ring (``abort_halt``), error reads ending
        later are dropped (``abort``), and ``a_error_halts``
@@ -451,10 +479,11 @@ Registers
      - ``register_map``
      - PSLVERR and the value kept for 0, 16, 17, 19 and all ones
    * - Ring registers refused while not idle
-     - ``ring_busy``, ``ring_busy_drain``, ``halt_clear``
+     - ``ring_busy``, ``ring_busy_drain``, ``halt_clear``, ``table_busy``
      - PSLVERR and the registers unchanged with ENABLE set, with a job
        running after ENABLE cleared, with a descriptor read open and no job,
-       while an abort drains, and on a halted ring
+       while an abort drains, on a halted ring, and while a held table
+       descriptor waits for its first table burst
    * - A halt cleared by a write of ``DESC_BASE_LO``, ``DESC_BASE_HI`` or
        ``DESC_SIZE`` alone, and not by ``DESC_TAIL`` or ENABLE
      - ``halt_clear``, ``ring_halts``
@@ -462,15 +491,26 @@ Registers
        ``IRQ_STATUS.HALT`` kept until its own clear
    * - STATUS BUSY and IDLE against the engine's state
      - ``status_busy``
-     - Every poll against jobs running, transfers open and descriptor last
-       beats within 8 cycles, in the read's cycles and the two before
+     - Every poll against jobs running, transfers open, descriptor last
+       beats within 8 cycles, and a held valid table descriptor from its
+       descriptor's last beat until its first table burst has returned, in
+       the read's cycles and the two before. One stretch holds such a
+       descriptor alone, with ENABLE clear and its table AR kept waiting by
+       ARREADY low, and at least four polls must fall in it
    * - BUSY kept by a held table descriptor until its first table burst has
        returned, and by a descriptor AR waiting at the port (Registers, Job
        end)
-     - Fetch unit ``held_busy``, ``desc_wait``
-     - ``fetch_idle`` low from a held descriptor's first cycle until its
-       first table burst has returned, and while a descriptor AR waits,
-       and ``a_held_table_busy``
+     - ``table_busy``, ``status_busy``; fetch unit ``held_busy``,
+       ``desc_wait``
+     - At the top level, ``table_busy`` clears ENABLE while a table job's
+       descriptor read is open, then places a STATUS read or a
+       ``DESC_SIZE`` write at every cycle from the descriptor's last beat
+       to 12 cycles past the last beat of the first table burst. BUSY set,
+       IDLE clear and the write refused are required up to that beat, and
+       BUSY clear, IDLE set and the write accepted from 8 cycles after it.
+       In the fetch bench, ``fetch_idle`` low from a held descriptor's
+       first cycle until its first table burst has returned, and while a
+       descriptor AR waits, and ``a_held_table_busy``
    * - An event and a clearing write in one cycle, for every
        ``IRQ_STATUS`` bit
      - ``irq_clear`` (DONE, JOB_ERROR), ``irq_meet`` (HALT, ABORT_DONE)
@@ -578,24 +618,26 @@ What is not tested
 * No port shows a job's start, so ``busy_span`` takes it from ``job_start``,
   and ``counters`` compares ``BUSY`` with ``job_active`` and ``out_done``,
   which the engine drives.
-* The withdrawal of a descriptor request is exercised on purpose only in
-  the job and fetch benches. No top-level test aims an ENABLE clear, an
-  abort or a halt at a request not yet offered, and ``halt_clear`` counts
-  its two cycles from the ``job_ev_halt`` pulse rather than from the
-  completion B at the port.
-* ``abort_sweep`` and ``abort_twice`` fail a descriptor AR first offered in
-  cycle P + 2 of an abort, which the specification allows. Both pass on the
-  current RTL, but a design that used that last cycle would fail them.
-* The abort's reference point for descriptor reads, a last beat before cycle
-  P against one in P or later, is tested only in the job bench. No top-level
-  test puts a descriptor read's last beat next to P.
-* The clear of ``STATUS.ABORT_DONE`` by a second ENABLE write, after an abort
-  that ended with ENABLE set, is tested only in the job bench
-  (``abort_enable``).
-* ``status_busy`` does not count a held table descriptor as busy, so BUSY
-  held by one whose first table burst is still to be requested is checked
-  only in the fetch bench. No top-level test holds such a descriptor with no
-  job running and nothing open.
+* In ``desc_withdraw`` the withdrawn request waits behind a row AR at the
+  port, so no top-level test clears ENABLE or aborts while a descriptor AR
+  itself waits unaccepted at the port. The fetch bench's ``desc_wait`` does.
+* The last cycle that the withdrawal bound allows is reached only in the
+  halt rounds of ``desc_withdraw``, where a descriptor AR is first offered
+  two cycles after the halting completion B. No top-level run offers one in
+  cycle P + 2 of an abort or two cycles after ENABLE is cleared, so those
+  bounds are checked only as limits that the engine stays inside.
+* ``halt_clear`` counts the bound of a descriptor read error from the read's
+  last beat, because the specification gives that case no cycle of its own.
+* ``desc_error_abort`` puts the error on the descriptor read's last beat
+  only. An error on the first of the small build's two beats, with the last
+  beat next to P, is not tested at the top level.
+* An ENABLE write whose PREADY comes exactly two cycles before the
+  ABORT_DONE interrupt is not judged by ``abort_enable``, because
+  ``STATUS.ABORT_DONE`` can rise in the interrupt's first cycle or in the
+  cycle before it.
+* ``status_busy`` counts only a valid held table descriptor as busy, because
+  an invalid one reads no table. Whether an invalid descriptor with Table set
+  keeps BUSY while it is held is not tested.
 * No top-level test aborts a halted ring or a running invalid descriptor, or
   writes a ring register in the cycle a halt or an abort completes.
 * An error on the first table burst of a held job that is not aborted is
