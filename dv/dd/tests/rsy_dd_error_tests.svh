@@ -1498,6 +1498,9 @@ task automatic run_error_tests(input string name, output bit handled);
     "range_write_error": test_range_write_error();
     "abort_twice": test_abort_twice();
     "largest_job": test_largest_job();
+    "random_faults": test_random_faults();
     default: handled = 0;
   endcase
 endtask
+
+`include "rsy_dd_random_tests.svh"
