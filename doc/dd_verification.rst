@@ -51,10 +51,11 @@ Testbench
    * - Tests
      - ``dv/dd/tests/rsy_dd_tests.svh``, ``rsy_dd_error_tests.svh``,
        ``rsy_dd_long_tests.svh``, ``rsy_dd_reg_tests.svh``,
-       ``rsy_dd_ctl_tests.svh``
+       ``rsy_dd_ctl_tests.svh``, ``rsy_dd_random_tests.svh``
      - Functional and performance tests, error, abort and reset tests, the
-       largest job, register, control and counter tests, and the cycle
-       timing of descriptor fetch, abort and BUSY
+       largest job, register, control and counter tests, the cycle timing
+       of descriptor fetch, abort and BUSY, and a random job stream with
+       faults
 
 A test builds each descriptor together with its rows and table, and the
 reference model computes every expected sample, burst and count before the
@@ -110,12 +111,12 @@ test-dd-job``, ``-fetch``, ``-rtn``, ``-tree``, ``-out`` and ``-regs`` run the
 unit benches.
 
 Two seeded runs are kept outside CI (``dv/dd/regress.mk``). ``make
-regress-dd`` runs ``random`` and ``random_start`` on 50 seeds per build from
-seed 3000, and ``make throughput-dd`` runs the seven performance tests on 5
-seeds per build from seed 4000 and gives each test's lowest, mean and highest
-figure against its target. ``SEEDS`` sets the number of seeds of either. A seed
-that fails in ``regress-dd`` is kept by adding it to ``tests.list``, as seed
-3000 of ``random_start`` was.
+regress-dd`` runs ``random``, ``random_start`` and ``random_faults`` on 50
+seeds per build from seed 3000, and ``make throughput-dd`` runs the seven
+performance tests on 5 seeds per build from seed 4000 and gives each test's
+lowest, mean and highest figure against its target. ``SEEDS`` sets the number
+of seeds of either. A seed that fails in ``regress-dd`` is kept by adding it
+to ``tests.list``, as seed 3000 of ``random_start`` was.
 
 ``dv/dd/tests/known_failures.list`` names the runs that fail on the current
 RTL (name, build, an optional ``seed=N``, reason). They are reported as
@@ -359,6 +360,19 @@ Errors
        record and the sum of ``out_sat_inc`` against the beats written. The
        output checker's ``a_sat_inc``, ``a_sat_beat`` and ``a_sat_settled``
        and the network checker's ``a_sat_full`` run in every test
+   * - Row, table and descriptor read errors, output and completion B
+       errors and invalid descriptors mixed at random into a job stream,
+       with aborts, ENABLE gaps, the halts they cause and at most one reset
+       (Errors, Controls)
+     - ``random_faults`` (three seeds per build)
+     - Every job's status against the one its port events allow, ABORTED
+       by the P + 2 rule unless the job was fetched again, a descriptor
+       error halting the ring unless the abort rule drops it, the output
+       of a stopped job against the model in every burst answered OKAY and
+       untouched in the others, no descriptor AR first offered more than
+       two cycles after an ABORT or ENABLE-clearing write before ENABLE is
+       set again, and with the engine quiet the interrupt bits, halt bits
+       and counters against the records
 
 Descriptor rules
 ----------------
