@@ -75,6 +75,7 @@ int unsigned fault_lost = 0;
 int unsigned fault_booked = 0;
 int unsigned fault_unread = 0;
 int unsigned fault_refetched = 0;
+int unsigned fault_dropped = 0;
 int fault_margins[$];
 
 function automatic longint unsigned fault_find_address(longint unsigned address, bit from_table);
@@ -164,8 +165,10 @@ always @(posedge clk) begin
       end else if (axi_rid == RSY_DD_DESC_ID) begin
         if (axi_rresp != RSY_DD_RESP_OKAY) fault_desc_failed = 1;
         if (axi_rlast === 1'b1) begin
-          if (fault_desc_failed)
+          if (fault_desc_failed) begin
             fault_desc_errors.push_back('{fault_desc_offer, cycles, monitor.desc_open_address});
+            if (fault_desc_dropped(fault_desc_errors[$])) fault_dropped++;
+          end
           fault_desc_failed = 0;
         end
       end
@@ -662,9 +665,9 @@ task automatic test_random_faults();
            test_name, fault_planned[FAULT_NONE], fault_planned[FAULT_ROW],
            fault_planned[FAULT_TABLE], fault_planned[FAULT_WRITE], fault_planned[FAULT_DESC],
            fault_planned[FAULT_RECORD], fault_planned[FAULT_INVALID], u_hbm.injected_errors);
-  $display("%0s: %0d aborts, %0d ENABLE gaps, %0d resets, %0d halts, %0d descriptors fetched again after a table read",
+  $display("%0s: %0d aborts, %0d ENABLE gaps, %0d resets, %0d halts, %0d descriptors fetched again after a table read, %0d descriptor errors dropped by an abort",
            test_name, fault_actions[ACTION_ABORT], fault_actions[ACTION_ENABLE],
-           fault_actions[ACTION_RESET], fault_halts, fault_refetched);
+           fault_actions[ACTION_RESET], fault_halts, fault_refetched, fault_dropped);
   $display("%0s: statuses %0d OK, %0d INVALID, %0d RANGE, %0d READ_ERROR, %0d WRITE_ERROR, %0d ABORTED",
            test_name, fault_statuses[RSY_DD_ST_OK], fault_statuses[RSY_DD_ST_INVALID],
            fault_statuses[RSY_DD_ST_RANGE], fault_statuses[RSY_DD_ST_READ_ERROR],
