@@ -76,6 +76,8 @@ int unsigned fault_booked = 0;
 int unsigned fault_unread = 0;
 int unsigned fault_refetched = 0;
 int unsigned fault_dropped = 0;
+int unsigned fault_early_enables = 0;
+longint unsigned fault_posted = 0;
 int fault_margins[$];
 
 function automatic longint unsigned fault_find_address(longint unsigned address, bit from_table);
@@ -510,17 +512,28 @@ task automatic fault_wait_target(rsy_dd_job target);
   end
 endtask
 
-// now and then while a held table descriptor has its first table burst open, so that it is
-// discarded with the read outstanding and fetched again
-task automatic fault_abort(rsy_dd_job batch[$]);
+// now and then while a held table descriptor has its first table burst open, or while a
+// descriptor read that will fail is open, so that the read is dropped and fetched again
+task automatic fault_abort(rsy_dd_job batch[$], int unsigned kinds[$]);
   longint unsigned p;
   bit [31:0] value;
   longint unsigned start = cycles;
   rsy_dd_job held = null;
-  foreach (batch[j])
-  if (j > 0 && held == null && batch[j].desc.use_table && batch[j].model.rule == 0)
-    held = batch[j];
-  if (held != null && rnd.percent(50)) begin
+  rsy_dd_job refused = null;
+  foreach (batch[j]) begin
+    if (j > 0 && held == null && batch[j].desc.use_table && batch[j].model.rule == 0)
+      held = batch[j];
+    if (refused == null && kinds[j] == FAULT_DESC) refused = batch[j];
+  end
+  if (refused != null && rnd.percent(50)) begin
+    bit open = 0;
+    while (!open && cycles - start < 20000) begin
+      @(posedge clk);
+      #1;
+      foreach (fault_desc_slots[d])
+      if (fault_desc_slots[d] == refused.slot && fault_desc_accepts[d] >= fault_posted) open = 1;
+    end
+  end else if (held != null && rnd.percent(50)) begin
     while (!held.table_read_seen && !held.record_offered && cycles - start < 20000)
       @(posedge clk);
     repeat (rnd.range(0, 20)) @(posedge clk);
@@ -533,6 +546,22 @@ task automatic fault_abort(rsy_dd_job batch[$]);
   p = fault_apb_cycle;
   fault_apb_lead = p - start;
   fault_aborts.push_back(p);
+
+  // ENABLE written while the abort is in progress takes effect when it completes, and can
+  // clear STATUS.ABORT_DONE at once, so only the interrupt bit is awaited
+  if (rnd.percent(25)) begin
+    fault_early_enables++;
+    host.enable(1);
+    start = cycles;
+    do begin
+      host.read_ok(RSY_DD_REG_IRQ_STATUS, value);
+      if (!value[RSY_DD_IRQ_ABORT_DONE]) host.idle(16);
+    end while (!value[RSY_DD_IRQ_ABORT_DONE] && cycles - start < 20000);
+    require(value[RSY_DD_IRQ_ABORT_DONE], "no ABORT_DONE after an abort with ENABLE written");
+    fault_abort_done = 1;
+    host.read_expect(RSY_DD_REG_CTRL, 1 << RSY_DD_CTRL_ENABLE, "CTRL after the abort");
+    return;
+  end
   wait_status(RSY_DD_STS_ABORT_DONE, 1, "abort");
   fault_abort_done = 1;
   host.read_expect(RSY_DD_REG_CTRL, 0, "CTRL after the abort");
@@ -635,6 +664,7 @@ task automatic test_random_faults();
       batch.push_back(fault_job(made++, kind));
       kinds.push_back(kind);
     end
+    fault_posted = cycles;
     foreach (batch[j]) fault_post(batch[j], kinds[j], !one_doorbell);
     if (one_doorbell) host.ring_doorbell();
 
@@ -643,7 +673,7 @@ task automatic test_random_faults();
     else if (pick < 42 && resets_left > 0) action = ACTION_RESET;
     fault_actions[action]++;
     case (action)
-      ACTION_ABORT: fault_abort(batch);
+      ACTION_ABORT: fault_abort(batch, kinds);
       ACTION_ENABLE: fault_enable_gap(batch[rnd.range(0, batch.size() - 1)]);
       ACTION_RESET: begin
         resets_left--;
@@ -668,6 +698,8 @@ task automatic test_random_faults();
   $display("%0s: %0d aborts, %0d ENABLE gaps, %0d resets, %0d halts, %0d descriptors fetched again after a table read, %0d descriptor errors dropped by an abort",
            test_name, fault_actions[ACTION_ABORT], fault_actions[ACTION_ENABLE],
            fault_actions[ACTION_RESET], fault_halts, fault_refetched, fault_dropped);
+  $display("%0s: %0d aborts with ENABLE written before ABORT_DONE", test_name,
+           fault_early_enables);
   $display("%0s: statuses %0d OK, %0d INVALID, %0d RANGE, %0d READ_ERROR, %0d WRITE_ERROR, %0d ABORTED",
            test_name, fault_statuses[RSY_DD_ST_OK], fault_statuses[RSY_DD_ST_INVALID],
            fault_statuses[RSY_DD_ST_RANGE], fault_statuses[RSY_DD_ST_READ_ERROR],
