@@ -264,3 +264,79 @@ run by ``make test`` in both builds.
      - ``range_edges`` (offsets that just fit and that pass by one sample at
        i = 0 and at i = 2^k - 1), ``tables``
      - passes
+
+The engine's control logic was later read against its specification, working
+operations that meet on one state in one cycle through the job control,
+register bank, row fetch, read return and output writer. Each case below was
+reproduced in simulation before it was fixed. Cases C1, C3, C5 and C6 also
+settled points that the specification had left open, and the sentences added
+for them are in its Registers and Controls sections. Unit-bench tests are named
+as ``unit:test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 18 12
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - C1
+     - An APB access whose setup phase fell in reset completed after the
+       release on address 0, so a STATUS read returned ID and a CTRL write got
+       PSLVERR.
+     - medium
+     - An access open across the release is decoded from the held APB inputs
+       with two wait states.
+     - ``apb_in_reset``, ``reset_registers``, ``regs:reset_access``
+     - passes
+   * - C2
+     - ENABLE cleared while a table descriptor's read was open. In the cycle
+       before its first table read was requested, STATUS read IDLE and a
+       ``DESC_SIZE`` write was accepted.
+     - medium
+     - A held table descriptor keeps BUSY until its first table burst has
+       returned.
+     - ``table_busy``, ``status_busy``, ``fetch:held_busy``
+     - passes
+   * - C3
+     - A descriptor request waiting behind a stalled row AR was still offered
+       22 cycles after an ABORT or an ENABLE clear.
+     - medium
+     - A descriptor request not yet offered is withdrawn on ENABLE clear,
+       ABORT and a halt, and none is first offered later than two cycles
+       after the write's PREADY or the halting B.
+     - ``desc_withdraw``, ``random_faults``, ``job:withdraw``,
+       ``job:withdraw_halt``, ``fetch:desc_wait``
+     - passes
+   * - C4
+     - A job stopped by an error or an abort counted saturations of samples it
+       never wrote (6,528 against 4,096 written).
+     - low
+     - Saturations are counted as the W beats that carry them are accepted.
+     - ``stopped_saturation``, ``random_faults``, ``out:stop_saturation``
+     - passes
+   * - C5
+     - A descriptor SLVERR whose last beat came in the cycle before an ABORT
+       write's PREADY was dropped without a halt.
+     - medium
+     - A descriptor read whose last beat comes before the PREADY cycle has
+       returned, and its error halts the ring.
+     - ``desc_error_abort``, ``random_faults``, ``job:abort_halt``
+     - passes
+   * - C6
+     - ENABLE written during an abort left ABORT_DONE set with ENABLE set, and
+       a later ENABLE write did not clear it.
+     - low
+     - ENABLE written during an abort takes effect when the abort completes,
+       and the next CTRL write that sets ENABLE clears ABORT_DONE.
+     - ``abort_enable``, ``abort_twice``, ``job:abort_enable``
+     - passes
+   * - C7
+     - BUSY counted the cycle after each completion record's B.
+     - low
+     - BUSY counts from a job's start through the cycle of its record's B.
+     - ``busy_span``, ``regs:busy_span``
+     - passes
