@@ -90,6 +90,7 @@ in `doc/`: `doc/interface.rst` (specification), `doc/design.rst`,
 | `make mutants` | Every deliberate test bug of `dv/mutants/mutants.tsv` against its test or proof |
 | `make coverage` | The top-level suite in Verilator: line, branch and cover-point coverage |
 | `make regress SEEDS=N` | N seeds per build of the random multi-queue test `random_queues` |
+| `make regress-dd SEEDS=N`, `make throughput-dd SEEDS=N` | N seeds per build of the dedispersion engine's random tests, and of its performance tests with the lowest, mean and highest figure (outside CI) |
 | `make synth`, `make synth-small` | Full-size synthesis at 2222 ps on ASAP7 (`BLOCK=dd` for the dedispersion engine) |
 | `make pnr BUILD=large`, `BUILD=small` | Synthesis and layout of one build at both corners, then `make pnr-report` |
 | `make pnr-report BUILD=...` | Routed nets, DRC, setup and hold WNS and TNS per corner, area and cells of a layout |
@@ -285,8 +286,9 @@ to 450 cycles.
 
 | Figure | Target | Large | Small | Measured by |
 | --- | --- | --- | --- | --- |
-| Top-level tests, both builds | all pass | 101 passed, 0 failed | | `make test` (`test-dd`) |
-| Unit benches, both builds | all pass | 102 passed, 0 failed | | `make test` (`test-dd-job` and the other five) |
+| Top-level tests, both builds | all pass | 149 passed, 0 failed | | `make test` (`test-dd`) |
+| Random regression, 100 seeds per build of `random`, `random_start` and `random_faults` | all pass | 300 of 300 | 300 of 300 | `make regress-dd SEEDS=100` |
+| Unit benches, both builds | all pass | 120 passed, 0 failed | | `make test` (`test-dd-job` and the other five) |
 | Checker self-test, one planted fault per top-level assertion | every fault reported | 55 of 55 | | `make test` (`test-dd-checkers`) |
 | Outputs against the bit-exact model | exact | exact | exact | `make test` (every test) |
 | Chains over all levels of C = 256 against the NumPy direct sum | exact | exact | exact | `make test` (`chains`) |
@@ -294,12 +296,13 @@ to 450 cycles.
 | Throughput, k = log2 R, 16-bit rows, C = 256, T_out = 4,096 | at least 0.90 | 0.957 | 0.960 | `make test` (`throughput_wide`) |
 | The same with 25% of R beats stalled | at least 0.70 | 0.732 | 0.739 | `make test` (`throughput_wide_stall`) |
 | The same with 8-bit rows and the stalls | at least 0.90 | 0.966 | 0.980 | `make test` (`throughput_narrow_stall`) |
+| Lowest over 5 seeds: the three throughput figures above | as above | 0.954, 0.729, 0.962 | 0.959, 0.738, 0.981 | `make throughput-dd SEEDS=5` |
 | Next job's first row read after the previous completion's B | within 32 cycles | 14 | 14 | `make test` (`start_gap`) |
 | The same for a table job | within 32 cycles | 17 | 17 | `make test` (`start_gap_table`) |
-| Table job at T_out = 256 against the same job without a table | at least 0.95 of its rate | 0.478 against 0.480 | 0.504 against 0.502 | `make test` (`throughput_table`) |
-| Synthesis, worst setup slack at WC | 0 or more | +167.7 | +111.8 | `make synth BLOCK=dd`, `make synth-small BLOCK=dd` |
-| Synthesis, area and cells (registers) | | 107,571 um2, 292,707 (78,014) | 49,125 um2, 115,007 (29,451) | the same |
-| Mutants of the engine's units | all killed, at most two waived | 25 killed, 1 proved equivalent, 2 waived, 2 survived (listed below) | | `make mutants` |
+| Table job at T_out = 256 against the same job without a table | at least 0.95 of its rate | 0.477 against 0.480 | 0.505 against 0.503 | `make test` (`throughput_table`) |
+| Synthesis, worst setup slack at WC | 0 or more | +187.0 | +228.9 | `make synth BLOCK=dd`, `make synth-small BLOCK=dd` |
+| Synthesis, area and cells (registers) | | 108,703 um2, 302,438 (80,045) | 50,106 um2, 122,448 (31,029) | the same |
+| Mutants of the engine's units | all killed, at most two waived | 25 killed, 3 proved equivalent, 2 waived | | `make mutants` |
 
 ### Known issues
 
@@ -315,17 +318,33 @@ to 450 cycles.
   the whole network, as the specification's rule implies.
 - An AR that the row fetch decided in the cycle before a job stops can still
   be offered in the stop's first cycle, which the specification allows.
-- The throughput tests run one seed each. The largest T_out and L with full
-  output, RANGE together with a write error, and a second ABORT write clearing
-  ABORT_DONE are not simulated. A window ending at the end of a row of the
+- The throughput tests of `make test` run one seed each. `make throughput-dd`
+  runs them over more seeds outside CI.
+- `largest_job` runs one shape per build and checks its outputs in memory, not
+  beat by beat at the port, and it leaves the last 17 (large) or 9 (small)
+  samples of each row unread. A window ending at the end of a row of the
   largest L cannot be built, because offsets are 16 bits.
-- The saturation count of a stopped job is checked only as an upper bound.
-- Two of the engine's 30 mutants survive their tests and are not yet
-  resolved (`dv/mutants/known_survivors.list`, with what was run on each).
-  Both change a reset value in the row fetch (m43, m46) and need an
-  equivalence proof. `make mutants` reports them without failing. Two more
-  are waived as behaviour the specification leaves open (m32, m44), as
-  `dv/mutants/README.rst` explains.
-- Retiming the small build's synthesized netlist outside the make targets
-  shows an output assembler path with +24.8 ps, where synthesis reports more
-  than +265 ps. Layout may need that path shortened.
+- The RANGE-first case of `range_write_error` relies on the walker checking
+  only a few super-groups ahead of the output, which the specification allows
+  but does not require. Several stop and abort checks read internal nets that
+  the specification defines (`job_stop`, `fetch_range`, `job_abort_done`).
+- `random_faults` keeps at most four jobs in flight, does not check jobs in
+  flight at a reset, and cannot read back the status of a job whose record B
+  failed, because the memory drops that record. With ENABLE written during an
+  abort it checks only that fetching resumes and the interrupt is set.
+- The specification leaves some timing open. It gives the cycle in which a
+  job stops after an error response or an abort only through the internal
+  `job_stop` (3 cycles after an error R beat, 2 after an error B, P+3 after an
+  abort write whose PREADY is in cycle P). It does not say which cycle a
+  register read samples (the RTL returns the state of the cycle before the
+  access phase), whether the 32-cycle start rule of a table job waits for its
+  first table burst, or what DESC_TAIL moved back past a decided descriptor
+  fetch does.
+- In the output writer's scheduler, a short job's set-up ending in the cycle
+  of the next `job_start` sets the new job's run flag before its own set-up.
+  By reasoning no network output can arrive before that set-up ends, and no
+  test shows an effect at the ports, but no check covers the case.
+- Two of the engine's 30 mutants are waived as behaviour the specification
+  leaves open (m32, m44), as `dv/mutants/README.rst` explains. The proofs of
+  m43 and m46 assume that the table reader's buffer macros give the same read
+  data in both copies, and that its unreset burst order list starts equal.
