@@ -11,7 +11,7 @@ test-dd: tool-check
 	mkdir -p $(BUILD_DIR)/test
 	$(PYTHON) dv/scripts/run_tests.py --tests $(DD_TEST_LIST) --known $(DD_KNOWN_LIST) \
 	  --out $(BUILD_DIR)/dd --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --top rsy_dd_tb \
-	  --json $(BUILD_DIR)/test/dd.json \
+	  --json $(BUILD_DIR)/test/dd.json $(if $(ONLY),--only $(ONLY)) \
 	  --run '$(SIM_RUN)' --random-init '$(subst rsy_top,rsy_dd_top,$(SIM_RANDOM_INIT))' \
 	  --files-large '$(call DD_TB_LISTS,large)' --files-small '$(call DD_TB_LISTS,small)'
 

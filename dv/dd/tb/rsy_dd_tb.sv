@@ -276,6 +276,8 @@ module rsy_dd_tb;
   `include "rsy_dd_tests.svh"
   `include "rsy_dd_error_tests.svh"
   `include "rsy_dd_reg_tests.svh"
+  `include "rsy_dd_timing_tests.svh"
+  `include "rsy_dd_cover_tests.svh"
 
   initial begin
     bit handled;
@@ -302,6 +304,8 @@ module rsy_dd_tb;
     run_tests(test_name, handled);
     if (!handled) run_error_tests(test_name, handled);
     if (!handled) run_reg_tests(test_name, handled);
+    if (!handled) run_timing_tests(test_name, handled);
+    if (!handled) run_cover_tests(test_name, handled);
     if (!handled) fail($sformatf("unknown test '%0s'", test_name));
     finish_test();
   end
