@@ -14,6 +14,7 @@ threads=$5
 budget=$6
 shift 6
 libs=("$@")
+top=${EQ_TOP:-rsy_top}
 
 fail() {
   echo "eqcheck: $*" >&2
@@ -40,7 +41,7 @@ for lib in "${libs[@]}"; do
 done
 
 # reference
-if ! gatesyn ref --top rsy_top "${lib_options[@]}" -o "$work/in/ref.v" \
+if ! gatesyn ref --top "$top" "${lib_options[@]}" -o "$work/in/ref.v" \
   --findings "$work/in/findings.txt" -f "$file_list" >"$work/ref.log" 2>&1; then
   cat "$work/ref.log" >&2
   fail "no reference for $file_list"
@@ -60,8 +61,8 @@ cp -r "$stages" "$work/in/stages"
   echo "input_paths:"
   echo "  - ['in/ref.v', 'in/ref.v.boxes']"
   echo "  - ['in/net.v', 'in/ref.v.boxes']"
-  echo "verilog_design1_top: 'rsy_top'"
-  echo "verilog_design2_top: 'rsy_top'"
+  echo "verilog_design1_top: '$top'"
+  echo "verilog_design2_top: '$top'"
   printf "liberty_files: ["
   printf "'%s', " "${libs[@]}" | sed 's/, $//'
   echo "]"

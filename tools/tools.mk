@@ -12,7 +12,7 @@ SIM_RANDOM_INIT = --two-state=random:{seed} --two-state-module rsy_top
 ELAB = tools/elab.sh
 SYNTH = tools/synth.sh
 
-# the top is rsy_top unless ELAB_TOP or SYNTH_TOP names another
+# the top is rsy_top unless ELAB_TOP, SYNTH_TOP or EQ_TOP names another
 ELAB_DD = ELAB_TOP=rsy_dd_top tools/elab.sh
 SYNTH_DD = SYNTH_TOP=rsy_dd_top tools/synth.sh
 
@@ -20,3 +20,4 @@ SYNTH_DD = SYNTH_TOP=rsy_dd_top tools/synth.sh
 GATE_SIM = $(SIM_TOOL) sim -nospecify --timescale 1ps/1ps --top $(1) --seed $(2)
 
 EQCHECK = tools/eqcheck.sh
+EQCHECK_DD = EQ_TOP=rsy_dd_top tools/eqcheck.sh
