@@ -274,8 +274,11 @@ module rsy_dd_tb;
   endfunction
 
   `include "rsy_dd_tests.svh"
+`ifndef RSY_NETLIST
+  // these read nets inside the block, which a netlist does not keep
   `include "rsy_dd_error_tests.svh"
   `include "rsy_dd_reg_tests.svh"
+`endif
   `include "rsy_dd_timing_tests.svh"
   `include "rsy_dd_cover_tests.svh"
 
@@ -302,8 +305,10 @@ module rsy_dd_tb;
     $display("test %0s, %0s build, seed %0d", test_name, build_name, seed);
     handled = 0;
     run_tests(test_name, handled);
+`ifndef RSY_NETLIST
     if (!handled) run_error_tests(test_name, handled);
     if (!handled) run_reg_tests(test_name, handled);
+`endif
     if (!handled) run_timing_tests(test_name, handled);
     if (!handled) run_cover_tests(test_name, handled);
     if (!handled) fail($sformatf("unknown test '%0s'", test_name));
