@@ -1,19 +1,29 @@
-export DESIGN_NAME = rsy_top
 export PLATFORM = asap7
 
 rsy_root := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 BUILD ?= small
 
+# BLOCK=dd lays out the dedispersion engine from its own netlists
+ifeq ($(BLOCK),dd)
+  export DESIGN_NAME = rsy_dd_top
+  rsy_synth_dir = synth-dd
+else ifeq ($(BLOCK),)
+  export DESIGN_NAME = rsy_top
+  rsy_synth_dir = synth
+else
+  $(error BLOCK must be dd or empty, not '$(BLOCK)')
+endif
+
 ifeq ($(BUILD),large)
-  export SYNTH_NETLIST_FILES = $(rsy_root)/build/synth/rsy_top.v
+  export SYNTH_NETLIST_FILES = $(rsy_root)/build/$(rsy_synth_dir)/$(DESIGN_NAME).v
 else ifeq ($(BUILD),small)
-  export SYNTH_NETLIST_FILES = $(rsy_root)/build/synth-small/rsy_top.v
+  export SYNTH_NETLIST_FILES = $(rsy_root)/build/$(rsy_synth_dir)-small/$(DESIGN_NAME).v
 else
   $(error BUILD must be large or small, not '$(BUILD)')
 endif
 export SDC_FILE = $(rsy_root)/syn/pnr/constraints.sdc
 
-# ring-pair and beat RAMs, placed as macros
+# RAMs placed as macros
 export ADDITIONAL_LEFS = \
   $(PLATFORM_DIR)/lef/fakeram7_64x256.lef \
   $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef

@@ -26,10 +26,11 @@ def figure(text, pattern, source):
 
 
 def main():
-    if len(sys.argv) != 3:
-        fail("usage: report.py LAYOUT_FOLDER BUILD")
+    if len(sys.argv) not in (3, 4):
+        fail("usage: report.py LAYOUT_FOLDER BUILD [TOP]")
     work, build = Path(sys.argv[1]), sys.argv[2]
-    base = "asap7/rsy_top/base"
+    top = sys.argv[3] if len(sys.argv) == 4 else "rsy_top"
+    base = f"asap7/{top}/base"
     reports = work / "reports" / base
     logs = work / "logs" / base
     results = work / "results" / base
