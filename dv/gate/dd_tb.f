@@ -1,0 +1,8 @@
++define+RSY_NETLIST
++incdir+dv/dd/tests
+dv/tb/rsy_tb_pkg.sv
+dv/dd/models/rsy_dd_ref_pkg.sv
+dv/dd/tb/rsy_dd_tb_pkg.sv
+dv/dd/tb/rsy_dd_host_if.sv
+dv/models/rsy_hbm.sv
+dv/dd/tb/rsy_dd_tb.sv
