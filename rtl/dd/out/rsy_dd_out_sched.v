@@ -306,13 +306,14 @@ module rsy_dd_out_sched (
       cfg_run <= 1'b0;
     end else begin
       start_q <= job_start;
-      setup_last_q <= setup_valid && (setup_row_q == LAST_ROW);
+
+      // a start drops what is left of the previous job's set-up, its last row included
+      setup_last_q <= !job_start && setup_valid && (setup_row_q == LAST_ROW);
       if (job_start) begin
         setup_busy_q <= 1'b0;
-        cfg_run <= 1'b0;
+        setup_high_q <= 1'b0;
       end else if (start_q) begin
         setup_busy_q <= 1'b1;
-        setup_high_q <= 1'b0;
         setup_row_q <= {ROW_W{1'b0}};
         setup_addr_q <= job_out_base[AW-1:BEAT_SHIFT];
         pitch_q <= job_out_pitch[RSY_DD_PITCH_W-1:BEAT_SHIFT];
@@ -336,7 +337,10 @@ module rsy_dd_out_sched (
           setup_low_q[SETUP_LOW-1:0]
         };
       end
-      if (setup_last_q) begin
+
+      if (job_start) begin
+        cfg_run <= 1'b0;
+      end else if (setup_last_q) begin
         cfg_run <= 1'b1;
       end else if (rec_start) begin
         cfg_run <= 1'b0;
