@@ -261,7 +261,10 @@ module rsy_dd_out_rec_chk #(
     rec_start |-> outstanding_q == '0 && !record_busy_q && fetch_rows_idle);
 endmodule
 
-module rsy_dd_out_sched_chk (
+module rsy_dd_out_sched_chk #(
+  parameter int R = 16,
+  parameter int ROW_W = 4
+) (
   input logic clk,
   input logic rst_n,
   input logic round_push,
@@ -271,8 +274,30 @@ module rsy_dd_out_sched_chk (
   input logic go,
   input logic commit,
   input logic drop,
-  input logic job_stop
+  input logic job_stop,
+  input logic job_start,
+  input logic setup_valid,
+  input logic [ROW_W-1:0] setup_row,
+  input logic cfg_run
 );
+  int setup_rows_q;
+
+  // set-up rows seen since the running job's start, its start cycle left out
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) setup_rows_q <= 0;
+    else if (job_start) setup_rows_q <= 0;
+    else if (setup_valid && setup_rows_q < R) setup_rows_q <= setup_rows_q + 1;
+  end
+
+  // a job walks its own rows in order, and no row of the job before it follows its start
+  a_setup_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    setup_valid && !job_start |-> setup_rows_q < R && int'(setup_row) == setup_rows_q);
+
+  // the job runs only after its own last set-up row
+  a_run_after_setup :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_run |-> setup_rows_q == R);
+
   a_round_room :
   assert property (@(posedge clk) disable iff (!rst_n) round_push |-> round_in_ready);
 
@@ -371,7 +396,10 @@ bind rsy_dd_out_rec rsy_dd_out_rec_chk #(
   .fetch_rows_idle(fetch_rows_idle)
 );
 
-bind rsy_dd_out_sched rsy_dd_out_sched_chk u_sched_chk (
+bind rsy_dd_out_sched rsy_dd_out_sched_chk #(
+  .R    (R),
+  .ROW_W(ROW_W)
+) u_sched_chk (
   .clk           (clk),
   .rst_n         (rst_n),
   .round_push    (round_push),
@@ -381,5 +409,9 @@ bind rsy_dd_out_sched rsy_dd_out_sched_chk u_sched_chk (
   .go            (go),
   .commit        (commit),
   .drop          (drop),
-  .job_stop      (job_stop)
+  .job_stop      (job_stop),
+  .job_start     (job_start),
+  .setup_valid   (setup_valid),
+  .setup_row     (setup_row),
+  .cfg_run       (cfg_run)
 );
