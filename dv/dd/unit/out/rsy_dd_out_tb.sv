@@ -11,6 +11,7 @@ module rsy_dd_out_tb;
   localparam int RECORD_BEATS = RSY_DD_DESC_BEATS;
   localparam longint DESC_REGION = 64'h80_0000_0000;
   localparam longint WATCHDOG = 2_000_000;
+  localparam longint RACE_WATCHDOG = 20_000;
 
   typedef struct {
     int id;
@@ -58,6 +59,9 @@ module rsy_dd_out_tb;
   bit idle_random;
   bit tree_halts_on_stop;
   int sat_pct;
+  int tree_wait_min;
+  int tree_wait_max;
+  longint watchdog;
   bit trace;
 
   logic axi_awvalid;
@@ -132,6 +136,12 @@ module rsy_dd_out_tb;
   bit stop_prev;
   bit idle_prev;
   logic [DW*2-1:0] record_expected;
+
+  // where each start fell against the set-up of the job before it
+  int setup_rows_seen;
+  longint last_row_cycle;
+  int race_cut;
+  int race_at[3];
 
   always #1 clk = !clk;
 
@@ -271,6 +281,13 @@ module rsy_dd_out_tb;
           if (job.invalid) fail("output burst of an invalid job");
           if (job_stop) fail("output AW first offered while job_stop is high");
           if ((burst.addr % 512) / BEAT_BYTES + burst.len > BB) fail("burst crosses a block");
+          for (int beat = 0; beat < burst.len; beat++) begin
+            logic [DW-1:0] unused_data;
+            int unused_sat;
+            if (!expected_beat(burst.addr + beat * BEAT_BYTES, unused_data, unused_sat))
+              fail($sformatf("AW %h len %0d: beat %0d outside the job's rows", burst.addr,
+                             burst.len, beat));
+          end
           if (output_bursts == job.error_burst) burst.resp = 2 + $urandom_range(1);
           output_bursts++;
         end
@@ -357,6 +374,25 @@ module rsy_dd_out_tb;
     end
   end
 
+  // set-up rows as the scheduler offers them, and where each start falls against the
+  // set-up of the job before it: cut short, or its last row 0, 1 or 2 cycles earlier
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      setup_rows_seen = 0;
+      last_row_cycle  = -100;
+    end else begin
+      if (u_dut.setup_valid) begin
+        setup_rows_seen++;
+        if (u_dut.setup_row == R - 1) last_row_cycle = cycle;
+      end
+      if (job_start) begin
+        if (setup_rows_seen > 0 && setup_rows_seen < R) race_cut++;
+        else if (cycle - last_row_cycle <= 2) race_at[cycle-last_row_cycle]++;
+        setup_rows_seen = 0;
+      end
+    end
+  end
+
   function automatic void schedule(int index);
     resp_t  response;
     longint due = cycle + $urandom_range(latency_max, latency_min);
@@ -399,7 +435,7 @@ module rsy_dd_out_tb;
     tree_out_keep  <= keep;
     tree_out_data  <= data;
     tree_out_sat   <= sat;
-    limit = cycle + WATCHDOG;
+    limit = cycle + watchdog;
     do @(posedge clk); while (!out_tree_ready && cycle < limit);
     if (!out_tree_ready) begin
       fail("watchdog: the network output is never taken");
@@ -469,11 +505,11 @@ module rsy_dd_out_tb;
     job_desc_addr <= RSY_DD_AXI_AW'(next.desc);
     @(posedge clk);
     job_start <= 1'b0;
-    repeat ($urandom_range(40, 20)) @(posedge clk);
+    repeat ($urandom_range(tree_wait_max, tree_wait_min)) @(posedge clk);
 
     if (!next.invalid) drive_tree();
     tree_done = 1;
-    limit = cycle + WATCHDOG;
+    limit = cycle + watchdog;
     while (!done_seen && cycle < limit) @(posedge clk);
     if (!done_seen) begin
       fail("watchdog: no completion");
@@ -538,6 +574,11 @@ module rsy_dd_out_tb;
     idle_random = 0;
     tree_halts_on_stop = 0;
     sat_pct = 25;
+    tree_wait_min = 20;
+    tree_wait_max = 40;
+    watchdog = WATCHDOG;
+    race_cut = 0;
+    race_at = '{default: 0};
     jobs = 4;
     case (test)
       "stall": begin
@@ -635,6 +676,34 @@ module rsy_dd_out_tb;
           run_job(j);
         end
         run_job(make_job(9, LOG2R + 1, 8 * S, 0, 1));
+      end
+      "start_race": begin
+        // short jobs, invalid or aborted at once, whose completion B returns after 0 to 2R + 8
+        // cycles, each followed at once by a job whose network offers from its first cycle
+        aw_ready_pct = 100;
+        w_ready_pct = 100;
+        tree_wait_min = 0;
+        tree_wait_max = 0;
+        tree_halts_on_stop = 1;
+        watchdog = RACE_WATCHDOG;
+        for (int latency = 0; latency <= 2 * R + 8; latency++) begin
+          for (int kind = 0; kind < 2; kind++) begin
+            j = make_job(4 * latency + 2 * kind + 1, LOG2R + 1, 2 * S, $urandom_range(3), 0);
+            if (kind == 0) j.invalid = 1;
+            else j.stop_after = 2;
+            latency_min = latency;
+            latency_max = latency;
+            run_job(j);
+            latency_min = 5;
+            latency_max = 60;
+            run_job(make_job(4 * latency + 2 * kind + 2, LOG2R + $urandom_range(1),
+                             S * $urandom_range(1, 3), $urandom_range(3), 0));
+          end
+        end
+        $display("starts: %0d cut the set-up before, %0d, %0d and %0d came 0, 1 and 2 cycles after its last row",
+                 race_cut, race_at[0], race_at[1], race_at[2]);
+        if (race_cut == 0 || race_at[0] == 0 || race_at[1] == 0 || race_at[2] == 0)
+          fail("the starts missed a place against the set-up before");
       end
       "rate", "rate_stagger": begin
         j = make_job(1, 8, 4096, test == "rate" ? 0 : 1, test == "rate");
