@@ -340,3 +340,20 @@ as ``unit:test``.
      - BUSY counts from a job's start through the cycle of its record's B.
      - ``busy_span``, ``regs:busy_span``
      - passes
+   * - C8
+     - A job stopped early (INVALID, RANGE on its first super-group, an early
+       read error or an abort) whose completion B let the next job start in
+       the cycle of its last output set-up row, or the cycle after. That row
+       set ``cfg_run`` for the new job before its own set-up had written any
+       row address, so the output writer took network pairs into stale buffer
+       positions. The unit bench saw wrong data, writes outside the job's
+       rows and hangs. The top-level ``start_race`` passed its own checks on
+       the old ordering, and only ``a_run_after_setup`` reported it there.
+     - high
+     - ``job_start`` clears the scheduler's set-up state and wins over the
+       last set-up row, so ``cfg_run`` rises only after the running job's own
+       rows.
+     - ``out:start_race``, ``start_race``, and ``a_run_after_setup`` of the
+       scheduler's checker, which reports the old ordering planted in a copy
+       by ``make test-dd-out-fault``
+     - passes
