@@ -452,12 +452,22 @@ index). The engine advances ``DESC_HEAD`` past a descriptor after its
 completion record has been acknowledged, so software may reuse a slot as soon
 as ``DESC_HEAD`` has passed it.
 
+Descriptor n is posted while ``(DESC_TAIL - n) mod 2^16`` is from 1 to
+``2^DESC_SIZE``. The engine keeps a fetch pointer F, the index of the next
+descriptor to read, which is ``DESC_HEAD`` plus one for a running job and plus
+one for a held descriptor. It reads descriptor F only while F is posted. A
+``DESC_TAIL`` equal to F, behind F, or more than ``2^DESC_SIZE`` ahead of F
+therefore stops fetching, and the 16-bit indices never wrap into a run of old
+slots. Software must keep at most ``2^DESC_SIZE`` descriptors posted beyond
+``DESC_HEAD``. A tail written further ahead is taken as behind, and nothing
+more is fetched until it is corrected.
+
 Fetch and order
 ---------------
 
 While ``CTRL.ENABLE`` is set, the ring is not halted and no abort is being
-completed, the engine reads the descriptor at its fetch pointer whenever the
-pointer differs from ``DESC_TAIL`` and it holds no descriptor. It validates the
+completed, the engine reads the descriptor at its fetch pointer whenever that
+descriptor is posted and the engine holds no descriptor. It validates the
 descriptor and holds it. The held descriptor becomes the running job (its
 start) when there is no running job, ``CTRL.ENABLE`` is set and no read of the
 previous job is outstanding. Jobs run strictly one at a time in ring order.
@@ -475,9 +485,16 @@ a running job. An invalid descriptor becomes the running job in turn, reads
 and writes nothing but its completion record, and completes with status
 INVALID.
 
-When the held descriptor is on chip and needs no table read other than the
-first burst, the job's first row read is offered within 32 cycles of the
-previous completion record's B response.
+The start rule counts from the previous completion record's B response to the
+job's first row AR. When the job's descriptor has returned its last R beat by
+that B and, with Table set, its first table burst has returned its last R beat
+by that B too, the job's first row AR is first offered within 32 cycles of the
+B. The job's first table burst is not counted by the rule. It is read when the
+descriptor is validated, with its AR first offered 9 cycles after the
+descriptor's last R beat, or later while another AR waits for ``axi_arready``
+or a table read of the running job waits to be offered, so a descriptor that
+is held in time has its first table burst back before the B. When that burst
+returns after the B, the first row AR waits for its last beat.
 
 Completion
 ----------
@@ -504,9 +521,9 @@ usual (after an abort it is dropped when it returns).
 Writing 1 to ``CTRL.ABORT`` aborts the engine:
 
 * ENABLE is cleared.
-* a running job stops as on a read error (see Errors) and completes with
-  status ABORTED. Let P be the cycle in which the CTRL write has PREADY high.
-  A job whose completion AW is first offered in cycle P+2 or earlier
+* a running job stops in cycle P+3 (see Stopping a job), where P is the
+  cycle in which the CTRL write has PREADY high, and completes with status
+  ABORTED. A job whose completion AW is first offered in cycle P+2 or earlier
   completes with the status it had, and a job whose completion AW is first
   offered later completes with status ABORTED.
 * a held descriptor is discarded and the fetch pointer is set back to it, so
@@ -524,6 +541,35 @@ Writing 1 to ``CTRL.ABORT`` aborts the engine:
   An ENABLE written earlier, while the abort is still in progress, takes
   effect when the abort completes. ``STATUS.ABORT_DONE`` is then set as
   usual, and stays set until the next such CTRL write.
+
+Withdrawing descriptors
+-----------------------
+
+Software withdraws posted descriptors that have not started by writing
+``DESC_TAIL`` back. Let P be the PREADY cycle of that write. The new tail
+applies from cycle P+1, and every descriptor that it leaves unposted and that
+has not started by then is withdrawn:
+
+* a descriptor read whose AR has not been offered is not offered. No
+  descriptor AR for a withdrawn slot is first offered later than P+2.
+* a descriptor read whose AR has been offered completes at the port and is
+  dropped when it returns, with its response, so an error response on it does
+  not halt the ring. A read whose last R beat came in cycle P-1 or earlier has
+  returned before the write, and an error response on it halts the ring as
+  usual.
+* a held descriptor is discarded, and its table reads still outstanding are
+  dropped when they return.
+
+A job whose start is in cycle P+1 or earlier runs and completes as usual. Its
+start is the cycle from which its completion record counts its cycles. A
+withdrawn descriptor is neither run nor completed, so ``DESC_HEAD`` does not
+pass it and no completion record is written over its slot. The fetch pointer
+stays at, or is set back to, the first withdrawn descriptor, and fetching
+resumes there with a new read of that slot once ``DESC_TAIL`` posts it again.
+
+A tail written back behind a job that has started does not stop that job. It
+completes, ``DESC_HEAD`` passes ``DESC_TAIL``, and the engine fetches nothing
+until ``DESC_TAIL`` is written ahead of the fetch pointer again.
 
 Errors
 ======
@@ -557,15 +603,64 @@ Errors
      - See Controls
      - Status ABORTED, ``STATUS.ABORT_DONE``, ``IRQ_STATUS.ABORT_DONE``
 
-A job that stops issues no further row or table read and no further output
-burst, except that an AR decided in the cycle before the stop can still be
-offered in the stop's first cycle. Every output burst whose AW was offered is completed with all its W
-beats, and every output beat written holds exactly the samples that the math
-gives, so outputs already written stand. Reads still outstanding return and are
-dropped, and a late beat never lands in a ring slot of the next job. An error
-response on such a read still counts for the job's status and ``READ_ERRORS``. The
-completion record follows the last B and the last read. The next job is
-unaffected.
+A job that stops writes no further output burst and reads no further row or
+table burst, as Stopping a job gives cycle by cycle. Every output beat written
+holds exactly the samples that the math gives, so outputs already written
+stand. Reads still outstanding return and are dropped, and a late beat never
+lands in a ring slot of the next job. An error response on such a read still
+counts for the job's status and ``READ_ERRORS``. The next job is unaffected.
+
+Stopping a job
+--------------
+
+A job stops in its stop cycle X, which is counted at the ports from the event
+that stops it. Where several events stop one job, the earliest X counts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Its cycle
+     - X
+   * - An R beat of a row or table burst of the running job with RRESP
+       SLVERR or DECERR
+     - E, with ``axi_rvalid`` and ``axi_rready`` high
+     - E+3
+   * - A B response of an output burst with BRESP SLVERR or DECERR
+     - E, with ``axi_bvalid`` and ``axi_bready`` high
+     - E+2
+   * - 1 written to ``CTRL.ABORT``
+     - P, the write's PREADY cycle
+     - P+3
+
+From the stop cycle on, the job offers no new transfer of its own:
+
+* no output AW of the job is first offered in cycle X or later. An AW first
+  offered earlier stays offered until it is accepted, and its burst gets all
+  its W beats, so every output burst whose AW was offered is written whole.
+* a row or table AR of the job can still be first offered in cycle X, because
+  the AR is chosen a cycle before it is offered, and none is first offered
+  later. After an error on a table burst the last is X-1, because the row
+  fetch sees the error a cycle ahead of the rest of the engine. An AR offered
+  earlier stays offered until it is accepted.
+* the completion record's AW is first offered in the latest of the cycles
+  X+1, Er+4 and Eb+2, where Er is the last R beat of the job's row and table
+  reads and Eb the B response of its last output burst. A job that had
+  offered every output burst before X does not wait for X+1, and its record
+  follows Er and Eb as for a job that completes normally.
+
+A held descriptor whose first table burst, read before its start, returned
+an error response stops as its job starts. It reads no row burst, writes no
+output burst and completes with status READ_ERROR. A RANGE stop is found
+inside the engine and has no event at the ports. It is bounded by the rule of
+Fetch window and RANGE, and the AW and record rules above hold for it from its
+own stop cycle.
+
+Descriptor reads, the next job's first table burst and the completion record
+are not transfers of the stopped job and go on as usual.
+
+Halts
+-----
 
 A halted ring fetches and starts nothing. A job running when the ring halts
 completes. A halt is cleared by an accepted write to ``DESC_BASE_LO``,
@@ -709,13 +804,80 @@ An accepted write to ``DESC_BASE_LO``, ``DESC_BASE_HI`` or ``DESC_SIZE`` sets
 ``DESC_HEAD``, ``DESC_TAIL`` and the fetch pointer to 0, and clears the halt
 bits. ``DESC_TAIL`` can be written at any time.
 
-Counters of 64 bits wrap. A read of a LO half captures the HI half of the same
-counter into a holding register, and a read of the HI half returns the held
-value, so a LO read followed by a HI read is coherent. A job is running from
-its start to its completion record's B response, and ``BUSY`` counts both of
-those cycles and every cycle between them.
+Counters of 64 bits wrap. A job is running from its start to its completion
+record's B response, and ``BUSY`` counts both of those cycles and every cycle
+between them.
 
 Software sees the register map in ``sw/rsy_dd_regs.h``.
+
+Register reads
+--------------
+
+A read returns every bit as it stands in the first cycle of its access phase,
+the cycle in which ``apb_psel`` and ``apb_penable`` are high and
+``apb_pready`` is low. ``apb_prdata`` carries that value in the PREADY cycle.
+A change that first shows in the first access cycle or earlier is read, and a
+change that first shows in the PREADY cycle or later is not. A change shows
+some cycles after the event at the ports that causes it, as the table below
+gives. With these delays an event at the ports in the read's setup cycle, its
+first access cycle or its PREADY cycle is never in the value read. Register
+writes show sooner: a write whose PREADY cycle is P shows from P+1 or P+2, so
+a read whose setup cycle is P+1 or later returns the written value and every
+effect of the write on other registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event at the ports, in cycle E
+     - Registers
+     - First cycle it shows
+   * - The PREADY cycle of an accepted write
+     - The register written, ``DESC_TAIL`` cleared by a ring register write,
+       the IRQ_STATUS bits cleared, ``STATUS.IDLE`` through ENABLE, ``irq``
+     - E+1
+   * - The same
+     - ``DESC_HEAD`` and the STATUS halt bits cleared by a ring register
+       write, ``STATUS.ABORT_DONE`` cleared by a CTRL write
+     - E+2
+   * - The B response of a completion record (``axi_bvalid`` and
+       ``axi_bready`` high)
+     - ``DESC_HEAD``, ``STATUS.HALT_COMPLETION``
+     - E+2
+   * - The same
+     - ``JOBS``, ``READ_ERRORS``, ``WRITE_ERRORS``, ``IRQ_STATUS.DONE``,
+       ``JOB_ERROR`` and ``HALT``, ``irq``
+     - E+3
+   * - The same, with no other descriptor, read or write in progress
+     - ``STATUS.BUSY`` clear, and ``STATUS.IDLE`` set if ENABLE is clear
+     - E+3
+   * - The last R beat of a descriptor read with an error response
+     - ``STATUS.HALT_DESC``
+     - E+3
+   * - The same
+     - ``IRQ_STATUS.HALT``, ``irq``
+     - E+4
+   * - A W beat of an output burst (``axi_wvalid`` and ``axi_wready`` high)
+     - ``OUT_SAMPLES``, ``SAT_SAMPLES``
+     - E+3
+   * - A cycle counted by ``BUSY``, ``WAIT_RING`` or ``WAIT_OUT``
+     - That counter
+     - E+2
+
+A read of IRQ_STATUS therefore sees a completion whose B came three or more
+cycles before the read's first access cycle, and ``OUT_SAMPLES_LO`` counts
+every W beat accepted three or more cycles before it. A write of 1 to an
+IRQ_STATUS bit with PREADY in cycle P clears the bit from P+1, unless an event
+of that bit would first show in P+1, in which case the bit stays set.
+
+A read of a LO half returns the low 32 bits of the counter in the first
+access cycle, and in the same cycle copies the high 32 bits of that value
+into the counter's own holding register. A read of the HI half returns the
+holding register, not the counter. A LO read followed by a HI read of the
+same counter therefore returns one 64-bit value, whatever the counter does
+between the two reads and whatever other registers are read between them.
+Another LO read of the same counter replaces the held half. The holding
+registers are cleared by reset, so a HI read with no LO read before it
+returns 0.
 
 Performance
 ===========
@@ -784,8 +946,11 @@ fields are written in the cycle ``job_start`` is high and hold until the next
      - The running job's descriptor is invalid
    * - ``job_stop``
      - 1
-     - The running job has stopped (RANGE, read or write error, abort). Held
-       until the next ``job_start``
+     - The running job has stopped (RANGE, read or write error, abort). High
+       from the stop cycle X of Stopping a job until the next ``job_start``.
+       It rises in the cycle of ``fetch_table_error``, a cycle after
+       ``rtn_row_error``, ``out_write_error`` or ``fetch_range``, and two
+       cycles after ``regs_abort``
    * - ``job_status``
      - 3
      - Status so far, by the priority above
@@ -863,9 +1028,9 @@ passes every beat with ARID 64 back.
      - 1, 1
      - Request and acceptance (``axi_arvalid`` and ``axi_arready`` both high
        with ARID 64). The request is withdrawn without acceptance in the cycle
-       after fetching stops. An AR already offered is still accepted, so the
-       acceptance can come without the request, and a request made again for
-       the same slot meanwhile is answered by that read
+       after fetching stops or its slot is withdrawn. An AR already offered is
+       still accepted, so the acceptance can come without the request, and a
+       request made again for the same slot meanwhile is answered by that read
    * - ``job_desc_addr_req``
      - 40
      - Descriptor address
