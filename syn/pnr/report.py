@@ -25,6 +25,35 @@ def figure(text, pattern, source):
     return match.groups() if len(match.groups()) > 1 else match.group(1)
 
 
+def port_delays(netlist_path, sdc_path):
+    """Ports of the routed netlist that lack a minimum or a maximum delay in the final SDC."""
+    ports = {}
+    declared = re.findall(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s+)?(\w+)\s*;", read(netlist_path), re.MULTILINE)
+    if not declared:
+        fail(f"no ports in {netlist_path}")
+    for direction, high, low, name in declared:
+        if high:
+            for bit in range(min(int(high), int(low)), max(int(high), int(low)) + 1):
+                ports[f"{name}[{bit}]"] = direction
+        else:
+            ports[name] = direction
+    given = set()
+    for kind, side, names in re.findall(
+            r"^set_(input|output)_delay \S+ .*?-(min|max) .*?\[get_ports \{([^}]*)\}\]",
+            read(sdc_path), re.MULTILINE):
+        for name in names.split():
+            given.add((name, kind, side))
+    clocks = set(re.findall(r"^create_clock .*\[get_ports \{(\S+)\}\]", read(sdc_path), re.MULTILINE))
+    missing = []
+    for name, direction in ports.items():
+        if name in clocks:
+            continue
+        for side in ("min", "max"):
+            if (name, direction, side) not in given:
+                missing.append(f"{name} {side}")
+    return len(ports) - len(clocks & set(ports)), missing
+
+
 def main():
     if len(sys.argv) not in (3, 4):
         fail("usage: report.py LAYOUT_FOLDER BUILD [TOP]")
@@ -73,7 +102,12 @@ def main():
         if not re.search(rf"^{group} group .*\n(.*\n)*?.*-?[0-9.]+ \((MET|VIOLATED)\)", reset_paths, re.MULTILINE):
             fail(f"no {group} check through rst_sync_n in {signoff_path}")
 
+    netlist_path = results / "6_final.v"
+    port_count, unconstrained = port_delays(netlist_path, final_sdc_path)
+
     print(f"{build}: routed nets {routed} of {nets}, DRC violations {drc}, wiring faults {wiring}")
+    print(f"{build}: {port_count} port bits besides the clock, "
+          f"{len(unconstrained)} minimum or maximum delays missing")
     print(f"{build}: area {area:.0f} um2, utilization {utilization:.0f}%, "
           f"{cells} cells and {macros} macros")
     print(f"{build}: reset recovery and removal timed: {'yes' if reset_timed else 'no'}")
@@ -89,6 +123,8 @@ def main():
         misses.append(f"{drc} DRC violations")
     if wiring:
         misses.append(f"{wiring} wiring faults")
+    if unconstrained:
+        misses.append("no delay for " + ", ".join(unconstrained[:8]) + (" and more" if len(unconstrained) > 8 else ""))
     if not reset_timed:
         misses.append("reset exception still in the final SDC")
     for (corner, check), (wns, _) in timing.items():
