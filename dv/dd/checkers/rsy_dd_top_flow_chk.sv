@@ -30,6 +30,13 @@ module rsy_dd_top_flow_chk #(
   input logic job_active,
   input logic job_invalid,
   input logic job_stop,
+  input logic [2:0] job_status = '0,
+  input logic job_abort_done = 1'b0,
+  input logic regs_abort = 1'b0,
+  input logic rtn_row_error = 1'b0,
+  input logic fetch_table_error = 1'b0,
+  input logic fetch_range = 1'b0,
+  input logic out_write_error = 1'b0,
   input logic job_table,
   input logic job_narrow,
   input logic [3:0] job_c,
@@ -383,6 +390,59 @@ module rsy_dd_top_flow_chk #(
   a_done_after_record :
   assert property (@(posedge clk) !checked || !out_done || record_q && running_q && !job_start);
 
+  // status at the record from the stop events of the job, aborts aside
+  logic [2:0] events_q;
+  logic aborted_q;
+  wire [2:0] events_now = events_q | {out_write_error, fetch_range,
+                                      rtn_row_error || fetch_table_error};
+  wire [2:0] status_expected = events_now[0] ? 3'd3 : events_now[1] ? 3'd2
+      : events_now[2] ? 3'd4 : 3'd0;
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      events_q  <= '0;
+      aborted_q <= 1'b0;
+    end else if (job_start) begin
+      events_q  <= '0;
+      aborted_q <= 1'b0;
+    end else begin
+      events_q <= events_now;
+      if (regs_abort) aborted_q <= 1'b1;
+    end
+  end
+
+  a_record_status :
+  assert property (@(posedge clk) !checked || !out_record_offer || job_invalid || aborted_q
+      || regs_abort || job_status == status_expected);
+
+  // STATUS.ABORT_DONE rises with its event, and an ABORT write clears it before the next one
+  logic abort_pending_q;
+  logic abort_low_q;
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      abort_pending_q <= 1'b0;
+      abort_low_q <= 1'b0;
+    end else begin
+      if (regs_abort) begin
+        abort_pending_q <= 1'b1;
+        abort_low_q <= 1'b0;
+      end else if (job_ev_abort_done) begin
+        abort_pending_q <= 1'b0;
+      end else if (abort_pending_q && !job_abort_done) begin
+        abort_low_q <= 1'b1;
+      end
+    end
+  end
+
+  a_abort_done_rise :
+  assert property (@(posedge clk) !checked || !(job_abort_done && !$past(job_abort_done))
+      || job_ev_abort_done || $past(job_ev_abort_done));
+
+  a_abort_done_cleared :
+  assert property (@(posedge clk) !checked || !(job_ev_abort_done && abort_pending_q)
+      || abort_low_q || !job_abort_done);
+
   // abort done only once everything has returned
   a_abort_done :
   assert property (@(posedge clk) !checked || !job_ev_abort_done || !running_q
@@ -421,6 +481,13 @@ bind rsy_dd_top rsy_dd_top_flow_chk #(
   .job_active       (job_active),
   .job_invalid      (job_invalid),
   .job_stop         (job_stop),
+  .job_status       (job_status),
+  .job_abort_done   (job_abort_done),
+  .regs_abort       (regs_abort),
+  .rtn_row_error    (rtn_row_error),
+  .fetch_table_error(fetch_table_error),
+  .fetch_range      (fetch_range),
+  .out_write_error  (out_write_error),
   .job_table        (job_table),
   .job_narrow       (job_narrow),
   .job_c            (job_c),

@@ -4,12 +4,9 @@ localparam bit [1:0] SLVERR = RSY_DD_RESP_SLVERR;
 localparam bit [1:0] DECERR = RSY_DD_RESP_DECERR;
 localparam longint unsigned SPARE_SPAN = 64'h1_0000_0000;
 
-// port and internal events, by cycle
+// port events, by cycle
 longint unsigned abort_writes[$];
 longint unsigned status_clears[$];
-longint unsigned job_starts[$];
-longint unsigned done_events[$];
-longint unsigned error_events[$];
 longint unsigned desc_offers[$];
 bit ar_offer_waiting = 0;
 
@@ -26,11 +23,211 @@ always @(posedge clk) begin
     if (axi_arvalid === 1'b1 && !ar_offer_waiting && axi_arid == RSY_DD_DESC_ID)
       desc_offers.push_back(cycles);
     ar_offer_waiting = axi_arvalid === 1'b1 && axi_arready !== 1'b1;
-    if (u_dut.job_start === 1'b1) job_starts.push_back(cycles);
-    if (u_dut.job_ev_done === 1'b1) done_events.push_back(cycles);
-    if (u_dut.job_ev_error === 1'b1) error_events.push_back(cycles);
   end
 end
+
+// a job's start, from its completion record: the first offer of the record's AW less the cycles
+// the record gives
+function automatic longint unsigned start_of(rsy_dd_job job);
+  bit [31:0] count = job.checked ? job.record[RSY_DD_CW_CYCLES]
+      : host.memory.read32(job.slot + 4 * RSY_DD_CW_CYCLES);
+  return job.record_offer - count;
+endfunction
+
+// jobs that must not start inside a window of cycles, checked once their records are in
+longint unsigned quiet_from[$];
+longint unsigned quiet_to[$];
+string quiet_what[$];
+
+function automatic void no_start_between(longint unsigned from, longint unsigned to,
+                                         string what);
+  quiet_from.push_back(from);
+  quiet_to.push_back(to);
+  quiet_what.push_back(what);
+endfunction
+
+function automatic void check_quiet_windows();
+  foreach (host.completed[j])
+  foreach (quiet_from[w])
+  if (host.completed[j].record_done && start_of(host.completed[j]) > quiet_from[w]
+      && start_of(host.completed[j]) <= quiet_to[w])
+    fail($sformatf("%0s: %0s started in cycle %0d, %0d cycles after %0d", quiet_what[w],
+                   host.completed[j].name, start_of(host.completed[j]),
+                   start_of(host.completed[j]) - quiet_from[w], quiet_from[w]));
+  quiet_from.delete();
+  quiet_to.delete();
+  quiet_what.delete();
+endfunction
+
+// Stops at the port, for the oldest job not completed. It stops in cycle X after the first error
+// beat of its row or own table bursts (E + 3), the first error B of its output bursts (E + 2) or
+// the PREADY of an ABORT write (P + 3). No output AW is first offered from X on, no row or table
+// AR after X (after X - 1 for a table error), and the record AW is first offered in the latest of
+// X + 1, the last R beat of its reads + 4 and the B of its last output burst + 2, without X + 1
+// when every output burst was offered before X. An aborted job that was only held is fetched
+// again, which ends the rule for it.
+localparam int unsigned STOP_READ = 0;
+localparam int unsigned STOP_WRITE = 1;
+localparam int unsigned STOP_ABORT = 2;
+localparam int unsigned STOP_AFTER[3] = '{3, 2, 3};
+
+rsy_dd_tb_pkg::rsy_dd_job stop_owner = null;
+bit stop_known = 0;
+int unsigned stop_kind;
+longint unsigned stop_trigger;
+longint unsigned stop_ar_limit;
+longint unsigned stop_aw_limit;
+longint unsigned stop_counts[3];
+longint unsigned stop_late_reads = 0;
+longint unsigned stop_late_writes = 0;
+bit stop_ar_waiting = 0;
+bit stop_aw_waiting = 0;
+bit stop_aw_records[$];
+longint unsigned stop_table_addresses[$];
+int unsigned stop_verbose = 0;
+
+// the owner's first error beat, first error B and last row AR, 0 when none
+longint unsigned owner_read_error = 0;
+longint unsigned owner_write_error = 0;
+longint unsigned owner_last_row_ar = 0;
+
+// the owner's last R beat, last output B, output AWs offered and the cycle of its stop
+longint unsigned owner_last_r = 0;
+longint unsigned owner_last_b = 0;
+int unsigned owner_aw_offers = 0;
+int unsigned owner_aw_before_stop = 0;
+longint unsigned stop_cycle_x;
+longint unsigned stop_records_checked = 0;
+
+function automatic void stop_at(int unsigned kind, longint unsigned cycle, bit from_table = 0);
+  if (stop_known && stop_cycle_x <= cycle + STOP_AFTER[kind]) return;
+  if (!stop_known) stop_counts[kind]++;
+  stop_known = 1;
+  stop_kind = kind;
+  stop_trigger = cycle;
+  stop_cycle_x = cycle + STOP_AFTER[kind];
+  stop_ar_limit = stop_cycle_x - from_table;
+  stop_aw_limit = stop_cycle_x - 1;
+  if (stop_verbose > 0)
+    $display("[%0d] stop rule: %0s stops by event %0d", cycle, stop_owner.name, kind);
+endfunction
+
+always @(posedge clk) begin
+  automatic rsy_dd_job job = (monitor != null && monitor.order.size() > 0) ? monitor.order[0]
+      : null;
+  automatic bit table_mine = 0;
+  automatic bit table_own = 0;
+  automatic bit record_b = 0;
+  if (in_reset) begin
+    stop_owner = null;
+    stop_known = 0;
+    stop_ar_waiting = 0;
+    stop_aw_waiting = 0;
+    stop_aw_records.delete();
+    stop_table_addresses.delete();
+  end else begin
+    // table beats return in AR order, and write responses in AW order
+    if (axi_rvalid === 1'b1 && axi_rready === 1'b1 && axi_rid == RSY_DD_TABLE_ID
+        && stop_table_addresses.size() > 0) begin
+      table_mine = job != null && job.holds_table_read(stop_table_addresses[0], 1);
+      table_own = table_mine && job.row_read_seen;
+      if (axi_rlast === 1'b1) void'(stop_table_addresses.pop_front());
+    end
+    if (axi_arvalid === 1'b1 && axi_arready === 1'b1 && axi_arid == RSY_DD_TABLE_ID)
+      stop_table_addresses.push_back(axi_araddr);
+    if (axi_bvalid === 1'b1 && axi_bready === 1'b1 && stop_aw_records.size() > 0)
+      record_b = stop_aw_records.pop_front();
+    if (axi_awvalid === 1'b1 && axi_awready === 1'b1)
+      stop_aw_records.push_back(job != null && axi_awaddr == job.slot);
+
+    if (job == null) begin
+      stop_owner = null;
+      stop_known = 0;
+    end else begin
+      if (job != stop_owner) begin
+        stop_owner = job;
+        stop_known = 0;
+        owner_read_error = 0;
+        owner_write_error = 0;
+        owner_last_row_ar = 0;
+        owner_last_r = 0;
+        owner_last_b = 0;
+        owner_aw_offers = 0;
+        owner_aw_before_stop = 0;
+      end
+      if (axi_arvalid === 1'b1 && axi_arid < RSY_DD_RD_TAGS) owner_last_row_ar = cycles;
+
+      // a refetch after an abort, or the record, ends the rule
+      if (stop_known && stop_kind == STOP_ABORT && axi_arvalid === 1'b1 && !stop_ar_waiting
+          && axi_arid == RSY_DD_DESC_ID && axi_araddr == job.slot && cycles > stop_trigger + 2)
+        stop_known = 0;
+
+      // offers past the rule
+      if (stop_known && axi_arvalid === 1'b1 && !stop_ar_waiting && cycles > stop_ar_limit
+          && (axi_arid < RSY_DD_RD_TAGS || axi_arid == RSY_DD_TABLE_ID
+          && job.holds_table_read(axi_araddr, axi_arlen + 1))) begin
+        stop_late_reads++;
+        fail($sformatf("%0s: %0s AR 0x%0h first offered %0d cycles after the stop's event in %0d",
+                       job.name, axi_arid == RSY_DD_TABLE_ID ? "table" : "row", axi_araddr,
+                       cycles - stop_trigger, stop_trigger));
+      end
+      if (stop_known && axi_awvalid === 1'b1 && !stop_aw_waiting && axi_awaddr != job.slot
+          && cycles > stop_aw_limit) begin
+        stop_late_writes++;
+        fail($sformatf("%0s: output AW 0x%0h first offered %0d cycles after the stop's event in %0d",
+                       job.name, axi_awaddr, cycles - stop_trigger, stop_trigger));
+      end
+      if (axi_awvalid === 1'b1 && !stop_aw_waiting && axi_awaddr == job.slot) begin
+        if (stop_known && cycles >= stop_cycle_x) begin
+          automatic longint unsigned expected = 0;
+          automatic rsy_dd_burst_t bursts[$];
+          for (int unsigned q = 0; q < job.model.groups_run(); q++) job.model.write_bursts(q, bursts);
+          if (owner_aw_before_stop < bursts.size()) expected = stop_cycle_x + 1;
+          if (owner_last_r != 0 && owner_last_r + 4 > expected) expected = owner_last_r + 4;
+          if (owner_last_b != 0 && owner_last_b + 2 > expected) expected = owner_last_b + 2;
+          stop_records_checked++;
+          if (cycles != expected)
+            fail($sformatf("%0s: record AW first offered in %0d, expected %0d (stop %0d, last R beat %0d, last output B %0d, %0d of %0d output bursts before the stop)",
+                           job.name, cycles, expected, stop_cycle_x, owner_last_r, owner_last_b,
+                           owner_aw_before_stop, bursts.size()));
+        end
+        stop_known = 0;
+      end
+      if (axi_awvalid === 1'b1 && !stop_aw_waiting && axi_awaddr != job.slot) begin
+        owner_aw_offers++;
+        if (!stop_known || cycles < stop_cycle_x) owner_aw_before_stop = owner_aw_offers;
+      end
+      if (axi_rvalid === 1'b1 && axi_rready === 1'b1 && (axi_rid < RSY_DD_RD_TAGS || table_mine))
+        owner_last_r = cycles;
+      if (axi_bvalid === 1'b1 && axi_bready === 1'b1 && !record_b) owner_last_b = cycles;
+
+      // events
+      if (axi_rvalid === 1'b1 && axi_rready === 1'b1 && axi_rresp != RSY_DD_RESP_OKAY
+          && (axi_rid < RSY_DD_RD_TAGS || table_own) && !job.record_offered) begin
+        stop_at(STOP_READ, cycles, table_own);
+        if (owner_read_error == 0) owner_read_error = cycles;
+      end
+      if (axi_bvalid === 1'b1 && axi_bready === 1'b1 && !record_b
+          && axi_bresp != RSY_DD_RESP_OKAY && !job.record_offered) begin
+        stop_at(STOP_WRITE, cycles);
+        if (owner_write_error == 0) owner_write_error = cycles;
+      end
+      if (host_if.psel === 1'b1 && host_if.penable === 1'b1 && host_if.pready === 1'b1
+          && host_if.pwrite === 1'b1 && host_if.paddr[15:2] == RSY_DD_REG_CTRL[15:2]
+          && host_if.pwdata[RSY_DD_CTRL_ABORT] && !job.record_offered)
+        stop_at(STOP_ABORT, cycles);
+    end
+
+    stop_ar_waiting = axi_arvalid === 1'b1 && axi_arready !== 1'b1;
+    stop_aw_waiting = axi_awvalid === 1'b1 && axi_awready !== 1'b1;
+  end
+end
+
+final
+  if (stop_counts[STOP_READ] + stop_counts[STOP_WRITE] + stop_counts[STOP_ABORT] > 0)
+    $display("stop rule: %0d read error, %0d write error and %0d abort stops checked, %0d records",
+             stop_counts[STOP_READ], stop_counts[STOP_WRITE], stop_counts[STOP_ABORT],
+             stop_records_checked);
 
 // address ranges that no read or write may touch
 longint unsigned untouchable_low[$];
@@ -58,7 +255,8 @@ end
 bit drain_watch = 0;
 
 always @(posedge clk) begin
-  if (!in_reset && drain_watch && u_dut.out_record_offer === 1'b1
+  if (!in_reset && drain_watch && axi_awvalid === 1'b1 && !stop_aw_waiting
+      && monitor.order.size() > 0 && axi_awaddr == monitor.order[0].slot
       && u_hbm.spectrum_outstanding != 0)
     fail($sformatf("completion record offered with %0d row bursts outstanding",
                    u_hbm.spectrum_outstanding));
@@ -81,7 +279,7 @@ always @(posedge clk) begin
     irq_cycle = cycles;
     irq_reads_open = u_hbm.reads.size();
     irq_writes_open = u_hbm.write_outstanding;
-    foreach (discarded[i]) discarded[i].table_reads.delete();
+    foreach (discarded[i]) if (!discarded[i].record_offered) discarded[i].table_reads.delete();
   end
 end
 
@@ -100,9 +298,9 @@ task automatic restart_block(int unsigned cycles_low, int unsigned round = 0);
   host.next_address += longint'(round) * SPARE_SPAN;
   abort_writes.delete();
   status_clears.delete();
-  job_starts.delete();
-  done_events.delete();
-  error_events.delete();
+  quiet_from.delete();
+  quiet_to.delete();
+  quiet_what.delete();
   desc_offers.delete();
   irq_watch = 0;
   repeat (cycles_low) @(posedge clk);
@@ -613,13 +811,11 @@ task automatic abort_jobs(output rsy_dd_job first, output rsy_dd_job second);
   second.allowed_status = (1 << RSY_DD_ST_OK) | (1 << RSY_DD_ST_ABORTED);
 endtask
 
-// expected status of the n-th job to start after an abort whose CTRL write had PREADY in P
-function automatic bit [7:0] status_after_abort(rsy_dd_job job, int unsigned order,
-                                                longint unsigned p);
-  if (job_starts.size() > order && job_starts[order] <= p + 1) begin
-    if (job.record_offered && job.record_offer <= p + 2) return 8'(1) << job.model.status;
+// expected status of a job after an abort whose CTRL write had PREADY in P, once ABORT_DONE is
+// set. A job that started by P + 1 and offered its record after P + 2 is ABORTED.
+function automatic bit [7:0] status_after_abort(rsy_dd_job job, longint unsigned p);
+  if (job.record_done && start_of(job) <= p + 1 && job.record_offer > p + 2)
     return 8'(1) << RSY_DD_ST_ABORTED;
-  end
   return 8'(1) << job.model.status;
 endfunction
 
@@ -666,7 +862,7 @@ task automatic abort_round(int unsigned round, longint signed offset, bit enable
     second.allowed_status = 1 << RSY_DD_ST_OK;
     host.wait_all();
     host.final_checks();
-    timeline.start = job_starts.size() > 0 ? job_starts[0] - base : 0;
+    timeline.start = start_of(first) - base;
     timeline.record = first.record_offer - base;
     timeline.end_cycle = first.record_b - base;
     return;
@@ -695,7 +891,7 @@ task automatic abort_round(int unsigned round, longint signed offset, bit enable
   p = abort_writes[0];
   p_offset = p - issue;
   discarded.delete();
-  foreach (jobs[j]) if (job_starts.size() <= j || job_starts[j] > p + 1) discarded.push_back(jobs[j]);
+  foreach (jobs[j]) discarded.push_back(jobs[j]);
 
   // ABORT_DONE once nothing is open
   while (!irq_seen && cycles - p < 40000) @(posedge clk);
@@ -707,9 +903,7 @@ task automatic abort_round(int unsigned round, longint signed offset, bit enable
   require(desc_offers[i] <= p + 2 || desc_offers[i] > irq_cycle, $sformatf(
           "descriptor read offered %0d cycles after the abort, before ABORT_DONE",
           desc_offers[i] - p));
-  foreach (job_starts[i])
-  require(job_starts[i] < p + 2 || job_starts[i] > irq_cycle, $sformatf(
-          "job started %0d cycles after the abort, before ABORT_DONE", job_starts[i] - p));
+  no_start_between(p + 1, irq_cycle, "job started after the abort, before ABORT_DONE");
   irq_watch = 0;
   host.read_ok(RSY_DD_REG_STATUS, value);
   require(value[RSY_DD_STS_ABORT_DONE], $sformatf("STATUS 0x%02h after the abort", value));
@@ -719,8 +913,8 @@ task automatic abort_round(int unsigned round, longint signed offset, bit enable
   expect_irq_bits(1 << RSY_DD_IRQ_ABORT_DONE, "abort");
   desc_seen = monitor.descriptor_reads;
 
-  first.allowed_status = status_after_abort(first, 0, p);
-  second.allowed_status = status_after_abort(second, 1, p);
+  first.allowed_status = status_after_abort(first, p);
+  second.allowed_status = status_after_abort(second, p);
   if (first.record_offered) record_margin = int'(first.record_offer) - int'(p);
   if (!enable_at_once) begin
     host.enable(1);
@@ -729,6 +923,7 @@ task automatic abort_round(int unsigned round, longint signed offset, bit enable
   end
   host.wait_all();
   host.final_checks();
+  check_quiet_windows();
   require(monitor.descriptor_reads > desc_seen || second.record_done,
           "the ring did not fetch again after the abort");
   progress($sformatf("round %0d: abort P at %0d, first job status %0d, record offer %0d after P",
@@ -850,17 +1045,21 @@ task automatic test_reset_traffic();
   require(both_open > 0, "no reset met reads and writes open together");
 endtask
 
-// a run from random flop and memory contents
+// a run from random flop and memory contents, seen at the address and data outputs before the
+// reset reaches them
 bit random_start_seen = 0;
+
+function automatic bit random_ports_seen();
+  return !$isunknown(axi_araddr) && axi_araddr != 0 || !$isunknown(axi_awaddr) && axi_awaddr != 0
+      || !$isunknown(axi_wdata) && axi_wdata != 0
+      || !$isunknown(host_if.prdata) && host_if.prdata != 0;
+endfunction
 
 initial begin
   string name;
   if ($value$plusargs("TEST=%s", name) && name == "random_start") begin
     #1;
-    if (!$isunknown(u_dut.job_tag) && u_dut.job_tag != 0) random_start_seen = 1;
-    if (!$isunknown(u_dut.job_in_base) && u_dut.job_in_base != 0) random_start_seen = 1;
-    if (!$isunknown(u_dut.tree_out_data) && u_dut.tree_out_data != 0) random_start_seen = 1;
-    if (!$isunknown(u_dut.rtn_ring_data) && u_dut.rtn_ring_data != 0) random_start_seen = 1;
+    random_start_seen = random_ports_seen();
   end
 end
 
@@ -947,39 +1146,41 @@ task automatic test_abort_dropped_reads();
            held.status);
 endtask
 
-// status priority, from the stop events the units report for the running job
+// Status priority, from the stop events seen at the port for the oldest job: an error beat of its
+// row or table bursts, an error B of its output bursts, and RANGE, which the model gives. A job
+// whose row reads ended before its error beat came back was stopped by RANGE first.
 localparam int unsigned EVENT_READ = 0;
 localparam int unsigned EVENT_RANGE = 1;
 localparam int unsigned EVENT_WRITE = 2;
 
 bit priority_watch = 0;
-bit [2:0] stop_events = 0;
+bit priority_offer_waiting = 0;
 int unsigned event_mixes[8];
 
 always @(posedge clk) begin
-  if (in_reset || u_dut.job_start === 1'b1) begin
-    stop_events = 0;
+  if (in_reset) begin
+    priority_offer_waiting = 0;
   end else begin
-    if (u_dut.rtn_row_error === 1'b1 || u_dut.fetch_table_error === 1'b1)
-      stop_events[EVENT_READ] = 1;
-    if (u_dut.fetch_range === 1'b1) stop_events[EVENT_RANGE] = 1;
-    if (u_dut.out_write_error === 1'b1) stop_events[EVENT_WRITE] = 1;
-    if (priority_watch && host.verbose > 0 && (u_dut.rtn_row_error === 1'b1
-        || u_dut.fetch_range === 1'b1 || u_dut.out_write_error === 1'b1 || u_dut.job_stop === 1'b1
-        && stop_events == 0))
-      $display("[%0d] stop events %b, job_stop %b, %0d output bursts", cycles, stop_events,
-               u_dut.job_stop, monitor.order.size() > 0 ? monitor.order[0].out_bursts.size() : 0);
-  end
-  if (!in_reset && priority_watch && u_dut.out_record_offer === 1'b1 && monitor.order.size() > 0
-      && monitor.order[0].model.rule == 0) begin
-    automatic int unsigned status = stop_events[EVENT_READ] ? RSY_DD_ST_READ_ERROR
-        : stop_events[EVENT_RANGE] ? RSY_DD_ST_RANGE
-        : stop_events[EVENT_WRITE] ? RSY_DD_ST_WRITE_ERROR : RSY_DD_ST_OK;
-    monitor.order[0].allowed_status = 8'(1) << status;
-    event_mixes[stop_events]++;
-    if (host.verbose > 0)
-      $display("[%0d] %0s: stop events %b, status %0d expected", cycles, monitor.order[0].name,
-               stop_events, status);
+    if (priority_watch && axi_awvalid === 1'b1 && !priority_offer_waiting
+        && monitor.order.size() > 0 && axi_awaddr == monitor.order[0].slot
+        && monitor.order[0].model.rule == 0 && stop_owner == monitor.order[0]) begin
+      automatic rsy_dd_job job = monitor.order[0];
+      automatic bit [2:0] events = 0;
+      automatic int unsigned status;
+      events[EVENT_READ] = owner_read_error != 0;
+      events[EVENT_WRITE] = owner_write_error != 0;
+      events[EVENT_RANGE] = job.model.status == RSY_DD_ST_RANGE
+          && (owner_read_error == 0 || owner_last_row_ar < owner_read_error);
+      status = events[EVENT_READ] ? RSY_DD_ST_READ_ERROR : events[EVENT_RANGE] ? RSY_DD_ST_RANGE
+          : events[EVENT_WRITE] ? RSY_DD_ST_WRITE_ERROR : RSY_DD_ST_OK;
+      job.allowed_status = 8'(1) << status;
+      event_mixes[events]++;
+      if (host.verbose > 0)
+        $display("[%0d] %0s: stop events %b (error beat %0d, error B %0d, last row AR %0d), status %0d expected",
+                 cycles, job.name, events, owner_read_error, owner_write_error,
+                 owner_last_row_ar, status);
+    end
+    priority_offer_waiting = axi_awvalid === 1'b1 && axi_awready !== 1'b1;
   end
 end
 
@@ -1005,9 +1206,12 @@ function automatic longint unsigned group_rows(rsy_dd_job job, int unsigned q);
   return job.desc.in_base + longint'(q) * ROWS * job.desc.in_pitch;
 endfunction
 
+// an error beat of the job at the port, or for RANGE, which the port does not show, the limit
 task automatic wait_event(int unsigned event_bit, rsy_dd_job job, int unsigned limit = 5000);
   longint unsigned start = cycles;
-  while (!stop_events[event_bit] && !job.record_offered && cycles - start < limit) @(posedge clk);
+  while (!(event_bit == EVENT_READ && stop_owner == job && owner_read_error != 0)
+         && !job.record_offered && cycles - start < limit)
+    @(posedge clk);
 endtask
 
 task automatic wait_output(rsy_dd_job job, int unsigned count, int unsigned limit = 5000);
@@ -1079,49 +1283,31 @@ endtask
 
 // RANGE and a write error in one job
 
-// the output bursts of the job at the head of the order by AW and B cycle, the first RANGE
-// and the first error B. A stopped job offers no new output AW, and no row AR past the stop's
-// first cycle.
+// The output bursts of the job at the head of the order by AW and B cycle, its last row AR and
+// its first error B. RANGE is not seen at the port, and the last row AR stands in for it, because
+// a job stopped by RANGE reads no further. The stop itself is checked by the flow checker.
 bit pair_watch = 0;
 longint unsigned pair_aw[$];
 longint unsigned pair_b[$];
 bit pair_records[$];
 longint unsigned pair_range = 0;
 longint unsigned pair_error_b = 0;
-bit pair_stop_before = 0;
-bit pair_aw_waiting = 0;
-bit pair_ar_waiting = 0;
 
 always @(posedge clk) begin
   if (in_reset) begin
-    pair_stop_before = 0;
-    pair_aw_waiting = 0;
-    pair_ar_waiting = 0;
     pair_records.delete();
-  end else begin
-    if (pair_watch && monitor.order.size() > 0) begin
-      automatic bit record = axi_awaddr == monitor.order[0].slot;
-      if (u_dut.job_stop === 1'b1 && axi_awvalid === 1'b1 && !pair_aw_waiting && !record)
-        fail($sformatf("%0s: output AW 0x%0h offered after the job stopped",
-                       monitor.order[0].name, axi_awaddr));
-      if (u_dut.job_stop === 1'b1 && pair_stop_before && axi_arvalid === 1'b1 && !pair_ar_waiting
-          && axi_arid < RSY_DD_RD_TAGS)
-        fail($sformatf("%0s: row AR 0x%0h offered past the stop's first cycle",
-                       monitor.order[0].name, axi_araddr));
-      if (axi_awvalid === 1'b1 && axi_awready === 1'b1) begin
-        pair_records.push_back(record);
-        if (!record) pair_aw.push_back(cycles);
-      end
-      if (axi_bvalid === 1'b1 && axi_bready === 1'b1 && pair_records.size() > 0)
-        if (!pair_records.pop_front()) begin
-          pair_b.push_back(cycles);
-          if (axi_bresp != RSY_DD_RESP_OKAY && pair_error_b == 0) pair_error_b = cycles;
-        end
-      if (u_dut.fetch_range === 1'b1 && pair_range == 0) pair_range = cycles;
+  end else if (pair_watch && monitor.order.size() > 0) begin
+    automatic bit record = axi_awaddr == monitor.order[0].slot;
+    if (axi_awvalid === 1'b1 && axi_awready === 1'b1) begin
+      pair_records.push_back(record);
+      if (!record) pair_aw.push_back(cycles);
     end
-    pair_stop_before = u_dut.job_stop === 1'b1;
-    pair_aw_waiting = axi_awvalid === 1'b1 && axi_awready !== 1'b1;
-    pair_ar_waiting = axi_arvalid === 1'b1 && axi_arready !== 1'b1;
+    if (axi_bvalid === 1'b1 && axi_bready === 1'b1 && pair_records.size() > 0)
+      if (!pair_records.pop_front()) begin
+        pair_b.push_back(cycles);
+        if (axi_bresp != RSY_DD_RESP_OKAY && pair_error_b == 0) pair_error_b = cycles;
+      end
+    if (axi_arvalid === 1'b1 && axi_arid < RSY_DD_RD_TAGS) pair_range = cycles;
   end
 end
 
@@ -1226,7 +1412,7 @@ task automatic range_first_round(int index, output rsy_dd_job job, output rsy_dd
     int unsigned stored;
     require(u_hbm.injected_errors == 1, "the write error was not injected");
     require(pair_range != 0 && pair_error_b > pair_range, $sformatf(
-            "RANGE at %0d and the error B at %0d are not in that order", pair_range,
+            "the last row AR at %0d and the error B at %0d are not in that order", pair_range,
             pair_error_b));
     require(job.status == RSY_DD_ST_RANGE, $sformatf("%0s completed with status %0d", job.name,
                                                      job.status));
@@ -1234,7 +1420,7 @@ task automatic range_first_round(int index, output rsy_dd_job job, output rsy_dd
     require(stored > 0, "no output burst of the RANGE job was stored");
     expect_irq_exact((1 << RSY_DD_IRQ_DONE) | (1 << RSY_DD_IRQ_JOB_ERROR), job.name);
     expect_quiet_status(job.name);
-    $display("%0s: RANGE at %0d, error B at %0d on output burst %0d of %0d, %0d stored",
+    $display("%0s: last row AR at %0d, error B at %0d on output burst %0d of %0d, %0d stored",
              test_name, pair_range, pair_error_b, index, job.out_bursts.size(), stored);
   end
   host.post_descriptor(after);
@@ -1248,15 +1434,15 @@ task automatic test_range_write_error();
   int index = -1;
   int unsigned stored;
 
-  // a run without the error finds the last output burst accepted before RANGE and answered
-  // after it. The run is repeated from reset with that burst's B an error, which changes
-  // nothing before the B.
+  // a run without the error finds the last output burst accepted before the job's last row AR and
+  // answered after it. The run is repeated from reset with that burst's B an error, which
+  // changes nothing before the B.
   range_first_round(-1, job, after);
-  require(pair_range != 0, "the RANGE job reported no RANGE");
+  require(pair_range != 0, "the RANGE job read no row");
   require(pair_aw.size() == pair_b.size(), $sformatf("%0d output AWs and %0d Bs", pair_aw.size(),
                                                       pair_b.size()));
   foreach (pair_aw[i]) if (pair_aw[i] < pair_range && pair_b[i] > pair_range) index = i;
-  require(index >= 0, $sformatf("no output burst was open at RANGE (%0d bursts, RANGE at %0d)",
+  require(index >= 0, $sformatf("no output burst was open at the last row AR (%0d bursts, AR at %0d)",
                                 pair_aw.size(), pair_range));
   if (index < 0) return;
   range_first_round(index, job, after);
@@ -1273,8 +1459,7 @@ task automatic test_range_write_error();
   host.wait_completion(job);
   pair_watch = 0;
   require(u_hbm.injected_errors == 2, "the second write error was not injected");
-  require(pair_error_b != 0 && (pair_range == 0 || pair_range > pair_error_b), $sformatf(
-          "the error B at %0d does not come before RANGE at %0d", pair_error_b, pair_range));
+  require(pair_error_b != 0, "no error B on the job's output");
   require(job.status == RSY_DD_ST_WRITE_ERROR, $sformatf("%0s completed with status %0d",
                                                          job.name, job.status));
   require(job.row_bursts > 0 && job.model.range_group == job.model.groups() - 1,
@@ -1282,9 +1467,8 @@ task automatic test_range_write_error();
   stored = check_stopped_output(job, fill);
   expect_irq_exact((1 << RSY_DD_IRQ_DONE) | (1 << RSY_DD_IRQ_JOB_ERROR), job.name);
   expect_quiet_status(job.name);
-  $display("%0s: error B at %0d, RANGE %0s, %0d of %0d output bursts stored", test_name,
-           pair_error_b, pair_range == 0 ? "never reported" : $sformatf("at %0d", pair_range),
-           stored, job.out_bursts.size());
+  $display("%0s: error B at %0d, last row AR at %0d, %0d of %0d output bursts stored", test_name,
+           pair_error_b, pair_range, stored, job.out_bursts.size());
   after = random_job("after write error and RANGE", shape(LOG2R + 2, 0, LOG2R, 8 * BEAT_SAMPLES,
                                                           1, 0));
   host.post_descriptor(after);
@@ -1295,21 +1479,6 @@ task automatic test_range_write_error();
 endtask
 
 // a second ABORT write
-
-// STATUS.ABORT_DONE as the job unit drives it, by cycle
-longint unsigned abort_done_rises[$];
-longint unsigned abort_done_falls[$];
-bit abort_done_before = 0;
-
-always @(posedge clk) begin
-  if (in_reset) begin
-    abort_done_before = 0;
-  end else begin
-    if (u_dut.job_abort_done === 1'b1 && !abort_done_before) abort_done_rises.push_back(cycles);
-    if (u_dut.job_abort_done !== 1'b1 && abort_done_before) abort_done_falls.push_back(cycles);
-    abort_done_before = u_dut.job_abort_done === 1'b1;
-  end
-end
 
 function automatic int count_after(ref longint unsigned events[$], input longint unsigned from,
                                    longint unsigned last_cycle = '1);
@@ -1333,20 +1502,27 @@ task automatic abort_now(output longint unsigned p);
   p = abort_writes[abort_writes.size()-1];
 endtask
 
-// the interrupt of ABORT_DONE, with nothing open in the memory and no fetch or start before it
-task automatic wait_abort_done(longint unsigned p, string what);
-  while (!irq_seen && cycles - p < 40000) @(posedge clk);
+// The interrupt of ABORT_DONE, with nothing open in the memory and no fetch or start before it.
+// STATUS is polled meanwhile, and when ABORT_DONE was clear before the abort no read may show it
+// set before the interrupt.
+task automatic wait_abort_done(longint unsigned p, string what, bit was_clear = 1);
+  int unsigned polls = 0;
+  while (!irq_seen && cycles - p < 40000) begin
+    bit [31:0] status;
+    host.read_ok(RSY_DD_REG_STATUS, status);
+    #1;
+    polls++;
+    if (was_clear && status[RSY_DD_STS_ABORT_DONE] && !irq_seen)
+      fail($sformatf("%0s: STATUS 0x%02h shows ABORT_DONE before its interrupt", what, status));
+  end
   require(irq_seen, $sformatf("%0s: no ABORT_DONE interrupt", what));
   require(irq_reads_open == 0 && irq_writes_open == 0, $sformatf(
           "%0s: ABORT_DONE with %0d reads and %0d writes open in the memory", what,
           irq_reads_open, irq_writes_open));
   require(count_after(desc_offers, p + 2, irq_cycle) == 0, $sformatf(
           "%0s: descriptor read first offered after P + 2 and before ABORT_DONE", what));
-  require(count_after(job_starts, p + 1, irq_cycle) == 0, $sformatf(
-          "%0s: job started before ABORT_DONE", what));
-  require(count_after(abort_done_rises, p, irq_cycle) == 1, $sformatf(
-          "%0s: STATUS.ABORT_DONE rose %0d times before the interrupt", what,
-          count_after(abort_done_rises, p, irq_cycle)));
+  no_start_between(p + 1, irq_cycle, $sformatf("%0s: job started before ABORT_DONE", what));
+  progress($sformatf("%0s: STATUS polled %0d times before the interrupt", what, polls));
 endtask
 
 // the status of a job running at an abort with P: its own when its record AW was offered by
@@ -1372,7 +1548,6 @@ task automatic test_abort_twice();
   longint unsigned p;
   longint unsigned p_enable;
   longint unsigned p_again;
-  longint unsigned rise;
   bit [31:0] value;
   bit [3:0] error_bit;
   int unsigned reads_open;
@@ -1405,25 +1580,21 @@ task automatic test_abort_twice();
   @(posedge clk);
   require(irq === 1'b0, "irq high with IRQ_STATUS clear");
 
-  // ABORT again with nothing open: ABORT_DONE falls, rises again and raises its interrupt
+  // ABORT again with nothing open: ABORT_DONE is set again and raises its interrupt. The level's
+  // fall between is checked by the flow checker.
   irq_watch = 1;
   abort_now(p_again);
-  wait_abort_done(p_again, "second abort with nothing open");
-  require(count_after(abort_done_falls, p_again, irq_cycle) == 1, $sformatf(
-          "STATUS.ABORT_DONE fell %0d times after the second ABORT write",
-          count_after(abort_done_falls, p_again, irq_cycle)));
-  rise = first_after(abort_done_rises, p_again);
-  require(rise > first_after(abort_done_falls, p_again), "ABORT_DONE did not rise after its fall");
-  $display("%0s: first abort P %0d, job status %0d; second abort P %0d, ABORT_DONE fell at %0d and rose at %0d",
-           test_name, p, first.status, p_again, first_after(abort_done_falls, p_again), rise);
+  wait_abort_done(p_again, "second abort with nothing open", 0);
+  $display("%0s: first abort P %0d, job status %0d; second abort P %0d, ABORT_DONE interrupt at %0d",
+           test_name, p, first.status, p_again, irq_cycle);
   host.read_ok(RSY_DD_REG_STATUS, value);
   require(value[RSY_DD_STS_ABORT_DONE] && value[RSY_DD_STS_IDLE] && !value[RSY_DD_STS_BUSY],
           $sformatf("STATUS 0x%02h after the second abort", value));
   expect_irq_exact(1 << RSY_DD_IRQ_ABORT_DONE, "second abort with nothing open");
   irq_watch = 0;
   host.read_expect(RSY_DD_REG_CTRL, 0, "CTRL after the second abort");
-  require(count_after(desc_offers, p_again) == 0 && count_after(job_starts, p_again) == 0,
-          "a descriptor was read or a job started with ENABLE clear");
+  require(count_after(desc_offers, p_again) == 0, "a descriptor was read with ENABLE clear");
+  no_start_between(p_again, cycles, "job started with ENABLE clear");
 
   // ENABLE clears ABORT_DONE, and the held job is fetched again and runs exactly
   host.enable(1);
@@ -1456,8 +1627,6 @@ task automatic test_abort_twice();
           writes_open, irq_seen));
   wait_abort_done(p, "ABORT, ENABLE, ABORT");
   require(irq_cycle > p_again, "ABORT_DONE before the second ABORT write");
-  require(count_after(abort_done_falls, p_again, irq_cycle) == 0,
-          "STATUS.ABORT_DONE set and cleared between the aborts and their completion");
   settle_aborted(first, p);
   host.read_ok(RSY_DD_REG_STATUS, value);
   require(value[RSY_DD_STS_ABORT_DONE] && value[RSY_DD_STS_IDLE], $sformatf(
@@ -1476,6 +1645,7 @@ task automatic test_abort_twice();
   finish_jobs();
   require(held.status == RSY_DD_ST_OK && extra.status == RSY_DD_ST_OK,
           "a job after the double abort did not complete OK");
+  check_quiet_windows();
   $display("%0s: double abort P %0d and %0d, ENABLE at %0d, ABORT_DONE at %0d, %0d reads and %0d writes open at the second, job status %0d",
            test_name, p, p_again, p_enable, irq_cycle, reads_open, writes_open, first.status);
 endtask

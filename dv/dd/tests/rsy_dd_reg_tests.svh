@@ -213,9 +213,21 @@ task automatic test_ring_busy();
   finish_jobs();
 endtask
 
-// interrupt bits against their events
+// Interrupt bits against their events. An event sets its IRQ_STATUS bit at the end of its cycle,
+// so with the bit enabled the line first shows it in the next cycle.
 
 int unsigned event_round = 0;
+longint unsigned irq_rises[$];
+bit irq_before = 0;
+
+always @(posedge clk) begin
+  if (in_reset) begin
+    irq_before = 0;
+  end else begin
+    if (irq === 1'b1 && !irq_before) irq_rises.push_back(cycles);
+    irq_before = irq === 1'b1;
+  end
+end
 
 // from reset: one invalid descriptor, a harmless IRQ_STATUS write soon after ENABLE to time
 // the APB path, then a clearing write at offset cycles after ENABLE (none when offset is 0)
@@ -227,6 +239,7 @@ task automatic irq_round(longint unsigned offset, output longint unsigned done_a
   longint unsigned base;
   longint unsigned issue;
   restart_block(4, event_round++);
+  irq_rises.delete();
   busy_memory();
   host.setup_ring(2);
   host.write_ok(RSY_DD_REG_IRQ_ENABLE, (1 << RSY_DD_IRQ_DONE) | (1 << RSY_DD_IRQ_JOB_ERROR));
@@ -249,8 +262,8 @@ task automatic irq_round(longint unsigned offset, output longint unsigned done_a
   host.wait_all();
   host.read_ok(RSY_DD_REG_IRQ_STATUS, after);
   require(irq == |(after[3:0] & 4'h3), $sformatf("irq %0b with IRQ_STATUS 0x%0h", irq, after));
-  done_at = (done_events.size() > 0) ? done_events[0] - base : 0;
-  error_at = (error_events.size() > 0) ? error_events[0] - base : 0;
+  done_at = (irq_rises.size() > 0) ? irq_rises[0] - 1 - base : 0;
+  error_at = done_at;
   clear_at = (status_clears.size() > 1) ? status_clears[1] - base : 0;
 endtask
 
@@ -1340,9 +1353,7 @@ task automatic halt_and_clear(int unsigned kind, bit [15:0] ring_register, strin
   require(desc_offers[i] <= halted_at + 2, $sformatf(
           "%0s: descriptor read offered %0d cycles after the halting response", what,
           desc_offers[i] - halted_at));
-  foreach (job_starts[i])
-  require(job_starts[i] <= halted_at, $sformatf("%0s: job started %0d cycles after the halt", what,
-                                                job_starts[i] - halted_at));
+  no_start_between(halted_at, cycles, $sformatf("%0s: job started after the halt", what));
   foreach (behind[n])
   require(behind[n].row_bursts == 0 && !behind[n].record_offered, $sformatf(
           "%0s: %0s ran on a halted ring", what, behind[n].name));
@@ -1400,6 +1411,7 @@ task automatic test_halt_clear();
   halt_and_clear(2, RSY_DD_REG_DESC_BASE_HI, "DESC_BASE_HI");
   halt_and_clear(1, RSY_DD_REG_DESC_SIZE, "DESC_SIZE");
   finish_jobs();
+  check_quiet_windows();
   require(u_hbm.injected_errors == 3, $sformatf("%0d of 3 errors were injected",
                                                 u_hbm.injected_errors));
 endtask
@@ -1609,13 +1621,10 @@ task automatic test_busy_span();
   longint unsigned busy = 0;
   longint unsigned value;
   source_jobs();
-  require(job_starts.size() == host.completed.size(), $sformatf(
-          "%0d job starts for %0d completions", job_starts.size(), host.completed.size()));
-  foreach (host.completed[j])
-  if (j < job_starts.size()) busy += host.completed[j].record_b - job_starts[j] + 1;
+  foreach (host.completed[j]) busy += host.completed[j].record_b - start_of(host.completed[j]) + 1;
   host.read64(RSY_DD_REG_BUSY_LO, value);
   require(value == busy, $sformatf(
-          "BUSY reads %0d, job_start to record B inclusive gives %0d over %0d jobs", value, busy,
+          "BUSY reads %0d, the records' starts to their B inclusive give %0d over %0d jobs", value, busy,
           host.completed.size()));
 endtask
 
@@ -1626,68 +1635,43 @@ task automatic test_wait_out_handshake();
   $display("%0s: WAIT_OUT %0d", test_name, out_refused);
 endtask
 
-// a stopped job offers no new read or output burst after the first cycle of job_stop, and its
-// record waits for its own table reads as well as its row reads
-
+// A stopped job offers no new read or output burst later than the stop rule allows, which the
+// error tests' stop watch checks at the port, and its record waits for its own table reads as well
+// as its row reads. The bursts still to come at each stop are counted here.
 bit stop_watch = 0;
-bit stop_seen = 0;
-bit stop_before = 0;
 rsy_dd_job stopped_job;
-longint unsigned stop_cycle;
-bit stop_ar_waiting = 0;
-bit stop_aw_waiting = 0;
+longint unsigned stops_before = 0;
 int unsigned stops = 0;
 int unsigned rows_total[rsy_dd_job];
 int unsigned outs_total[rsy_dd_job];
 int unsigned rows_left[rsy_dd_job];
 int unsigned outs_left[rsy_dd_job];
+bit quiet_aw_waiting = 0;
 
 always @(posedge clk) begin
   if (in_reset || !stop_watch) begin
-    stop_seen = 0;
-    stop_before = 0;
-    stop_ar_waiting = 0;
-    stop_aw_waiting = 0;
+    quiet_aw_waiting = 0;
+    stops_before = stop_counts[STOP_READ] + stop_counts[STOP_WRITE] + stop_counts[STOP_ABORT];
   end else begin
     automatic rsy_dd_job job = monitor.order.size() > 0 ? monitor.order[0] : null;
-    automatic bit late = 0;
-    if (u_dut.job_start === 1'b1) begin
-      stop_seen = 0;
-    end else if (!stop_seen && !stop_before && u_dut.job_stop === 1'b1 && job != null) begin
-      stop_seen = 1;
-      stop_cycle = cycles;
-      stopped_job = job;
+    automatic longint unsigned stops_now = stop_counts[STOP_READ] + stop_counts[STOP_WRITE]
+        + stop_counts[STOP_ABORT];
+    if (stops_now != stops_before && stop_owner != null) begin
+      stopped_job = stop_owner;
       stops++;
-      if (rows_total.exists(job)) begin
-        rows_left[job] = rows_total[job] - job.row_bursts;
-        outs_left[job] = outs_total[job] - job.out_bursts.size();
+      if (rows_total.exists(stop_owner)) begin
+        rows_left[stop_owner] = rows_total[stop_owner] - stop_owner.row_bursts;
+        outs_left[stop_owner] = outs_total[stop_owner] - stop_owner.out_bursts.size();
       end
     end
-    stop_before = u_dut.job_stop === 1'b1;
-    late = stop_seen && job == stopped_job && cycles > stop_cycle;
-
-    if (axi_arvalid === 1'b1 && !stop_ar_waiting && late) begin
-      if (axi_arid < RSY_DD_RD_TAGS)
-        fail($sformatf("%0s: row read 0x%0h offered %0d cycles after job_stop rose", job.name,
-                       axi_araddr, cycles - stop_cycle));
-      else if (axi_arid == RSY_DD_TABLE_ID && job.holds_table_read(axi_araddr, axi_arlen + 1))
-        fail($sformatf("%0s: table read 0x%0h offered %0d cycles after job_stop rose", job.name,
-                       axi_araddr, cycles - stop_cycle));
-    end
-    if (axi_awvalid === 1'b1 && !stop_aw_waiting && job != null) begin
-      if (axi_awaddr == job.slot) begin
-        foreach (u_hbm.reads[i])
-        if (u_hbm.reads[i].id == RSY_DD_TABLE_ID
-            && job.holds_table_read(u_hbm.reads[i].address, u_hbm.reads[i].beats))
-          fail($sformatf("%0s: completion record offered with table read 0x%0h open", job.name,
-                         u_hbm.reads[i].address));
-      end else if (late) begin
-        fail($sformatf("%0s: output burst 0x%0h offered %0d cycles after job_stop rose", job.name,
-                       axi_awaddr, cycles - stop_cycle));
-      end
-    end
-    stop_ar_waiting = axi_arvalid === 1'b1 && axi_arready !== 1'b1;
-    stop_aw_waiting = axi_awvalid === 1'b1 && axi_awready !== 1'b1;
+    stops_before = stops_now;
+    if (axi_awvalid === 1'b1 && !quiet_aw_waiting && job != null && axi_awaddr == job.slot)
+      foreach (u_hbm.reads[i])
+      if (u_hbm.reads[i].id == RSY_DD_TABLE_ID
+          && job.holds_table_read(u_hbm.reads[i].address, u_hbm.reads[i].beats))
+        fail($sformatf("%0s: completion record offered with table read 0x%0h open", job.name,
+                       u_hbm.reads[i].address));
+    quiet_aw_waiting = axi_awvalid === 1'b1 && axi_awready !== 1'b1;
   end
 end
 
@@ -1776,7 +1760,8 @@ task automatic test_stop_quiet();
   drain_watch = 0;
 
   foreach (stopped[j]) begin
-    require(rows_left.exists(stopped[j]), $sformatf("%0s: job_stop never rose", stopped[j].name));
+    require(rows_left.exists(stopped[j]), $sformatf("%0s: no stop event seen at the port",
+                                                    stopped[j].name));
     if (rows_left.exists(stopped[j]))
       require(rows_left[stopped[j]] > 0 || outs_left[stopped[j]] > 0, $sformatf(
               "%0s stopped with no read or write left to hold back", stopped[j].name));
@@ -1784,7 +1769,7 @@ task automatic test_stop_quiet();
       $display("%0s: %0s stopped with %0d row bursts and %0d output bursts left", test_name,
                stopped[j].name, rows_left[stopped[j]], outs_left[stopped[j]]);
   end
-  require(stops >= stopped.size() + 1, $sformatf("%0d stops seen", stops));
+  require(stops >= stopped.size(), $sformatf("%0d stops seen at the port", stops));
 endtask
 
 // APB accesses started while rst_n is low wait and complete after the release
