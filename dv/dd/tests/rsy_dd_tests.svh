@@ -717,6 +717,20 @@ task automatic test_start_gap(bit use_table);
   $display("START_GAP %0s %0s %0d cycles (target 32)", use_table ? "table" : "plain", build_name,
            gap);
   require(gap <= 32, $sformatf("second job's first row read %0d cycles after the B", gap));
+
+  // The rule counts to the first row AR only. With ARREADY always high the first table burst's
+  // AR is first offered 9 cycles after the descriptor's last beat, so it is back before the B.
+  if (use_table) begin
+    require(jobs[1].table_read_seen && jobs[1].desc_returned, "no table read of the second job");
+    $display("START_GAP table_first_burst %0s %0s", build_name,
+             (jobs[1].first_table_accept > jobs[0].record_b) ? $sformatf(
+             "%0d cycles", jobs[1].first_table_accept - jobs[0].record_b) : "none after the B");
+    $display("START_GAP table_burst_after_descriptor %0s %0d cycles (rule 9)", build_name,
+             jobs[1].first_table_accept - jobs[1].desc_return);
+    require(jobs[1].first_table_accept - jobs[1].desc_return == 9, $sformatf(
+            "first table AR %0d cycles after the descriptor's last beat",
+            jobs[1].first_table_accept - jobs[1].desc_return));
+  end
 endtask
 
 // table throughput, every variant on the same rows
