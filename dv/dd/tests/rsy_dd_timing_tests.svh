@@ -239,6 +239,191 @@ task automatic test_start_race();
   for (int unsigned kind = 0; kind < RACE_KINDS; kind++) race_kind(kind);
 endtask
 
+
+// register sampling
+
+typedef struct {
+  bit [15:0] address;
+  string name;
+  int unsigned delay;
+  bit [31:0] mask;
+} sampled_t;
+
+// One run from reset: one job, and a read of the register issued read_at cycles after ENABLE.
+// Gives the record B's cycle and the read's first access cycle, both from ENABLE.
+task automatic sample_round(bit [15:0] address, longint unsigned read_at, output longint unsigned b_at,
+                            output longint unsigned access_at, output bit [31:0] value);
+  rsy_dd_job job;
+  longint unsigned base;
+  ctl_restart(0, 20);
+  host.write_ok(RSY_DD_REG_IRQ_ENABLE, 0);
+  job = random_job("sampled", shape(LOG2R + 1, 0, LOG2R, 2 * BEAT_SAMPLES, 0, 1));
+  host.post_descriptor(job);
+  host.enable(1);
+  base = cycles;
+  access_at = 0;
+  if (read_at != 0) begin
+    wait_cycles_until(base + read_at);
+    host.read_ok(address, value);
+    #1;
+    access_at = ctl_apb_cycle - 1 - base;
+  end
+  host.wait_completion(job);
+  b_at = job.record_b - base;
+endtask
+
+// the completion B placed from 5 cycles before a read's first access cycle to 2 after, for a
+// counter, a STATUS bit, an IRQ_STATUS bit and DESC_HEAD
+task automatic test_reg_sample();
+  sampled_t registers[4] = '{
+      '{RSY_DD_REG_JOBS, "JOBS", 3, 32'hffff_ffff},
+      '{RSY_DD_REG_IRQ_STATUS, "IRQ_STATUS.DONE", 3, 32'h1 << RSY_DD_IRQ_DONE},
+      '{RSY_DD_REG_STATUS, "STATUS.BUSY", 3, 32'h1 << RSY_DD_STS_BUSY},
+      '{RSY_DD_REG_DESC_HEAD, "DESC_HEAD", 2, 32'hffff}};
+  longint unsigned b_free;
+  longint unsigned unused;
+  longint unsigned lead;
+  bit [31:0] value;
+  int unsigned rounds = 0;
+
+  // the B with no read, then a read placed far ahead of it to time the APB path
+  sample_round(RSY_DD_REG_ID, 0, b_free, unused, value);
+  sample_round(RSY_DD_REG_ID, 40, unused, lead, value);
+  lead -= 40;
+  foreach (registers[n])
+  for (int offset = -5; offset <= 2; offset++) begin
+    longint unsigned b_at;
+    longint unsigned access_at;
+    bit shown;
+    bit expected;
+    sample_round(registers[n].address, b_free - longint'(offset) - lead, b_at, access_at, value);
+    rounds++;
+    require(b_at == b_free, $sformatf("%0s: the B moved from %0d to %0d", registers[n].name,
+                                      b_free, b_at));
+    case (n)
+      0: shown = value == 1;
+      1: shown = value[RSY_DD_IRQ_DONE];
+      2: shown = !value[RSY_DD_STS_BUSY];
+      default: shown = value[15:0] == 1;
+    endcase
+    expected = b_at + registers[n].delay <= access_at;
+    if (host.verbose > 0)
+      $display("%0s: B at access + %0d, read 0x%0h", registers[n].name,
+               int'(b_at) - int'(access_at), value);
+    require(shown == expected, $sformatf(
+            "%0s: B %0d cycles after the first access cycle, read 0x%0h, %0s expected",
+            registers[n].name, int'(b_at) - int'(access_at), value,
+            expected ? "the completion" : "the state before it"));
+    require(int'(b_at) - int'(access_at) == offset, $sformatf(
+            "%0s: the B fell %0d cycles after the first access cycle, not %0d", registers[n].name,
+            int'(b_at) - int'(access_at), offset));
+  end
+  $display("REG_SAMPLE %0s %0d rounds, B from 5 cycles before the first access cycle to 2 after",
+           build_name, rounds);
+endtask
+
+// DESC_TAIL written back
+
+// One run from reset: a long job A and a short job B posted behind it, and DESC_TAIL written back
+// to A's index with PREADY at tail_at cycles after ENABLE (none at 0), or behind A when behind is
+// set. After A completes the tail posts B again. Gives B's first descriptor AR offer, B's start
+// and the tail write's PREADY cycle, all from ENABLE.
+task automatic tail_round(longint unsigned tail_at, bit behind, output longint unsigned desc_at,
+                          output longint unsigned start_at, output longint unsigned p_at,
+                          output bit ran_before);
+  rsy_dd_job first;
+  rsy_dd_job second;
+  longint unsigned base;
+  bit [31:0] value;
+  ctl_restart(0, 24);
+  host.write_ok(RSY_DD_REG_IRQ_ENABLE, 0);
+  first = random_job("A", shape(LOG2R + 1, 0, LOG2R, 4 * BEAT_SAMPLES, 0, 1));
+  second = random_job("B", shape(LOG2R + 1, 1, 2, 2 * BEAT_SAMPLES, 1, 1));
+  host.post_descriptor(first, 0);
+  host.post_descriptor(second, 0);
+  host.ring_doorbell();
+  host.enable(1);
+  base = cycles;
+  p_at = 0;
+  if (tail_at != 0) begin
+    longint unsigned p;
+    bit slverr;
+    wait_cycles_until(base + tail_at);
+    ctl_write(RSY_DD_REG_DESC_TAIL, behind ? 0 : 1, p, slverr);
+    p_at = p - base;
+    require(!slverr, "the DESC_TAIL write returned PSLVERR");
+  end
+  host.wait_completion(first);
+  require(first.status == RSY_DD_ST_OK, "A did not complete OK");
+  host.idle(300);
+  ran_before = second.record_offered;
+  desc_at = (ctl_desc_accepts.size() > 1) ? ctl_desc_accepts[1] - base : 0;
+  if (tail_at != 0) begin
+    host.read_ok(RSY_DD_REG_DESC_HEAD, value);
+    require(value[15:0] == (ran_before ? 2 : 1), $sformatf(
+            "DESC_HEAD %0d after the tail moved back, B %0s", value[15:0],
+            ran_before ? "ran" : "withdrawn"));
+    host.read_expect(RSY_DD_REG_DESC_TAIL, behind ? 0 : 1, "DESC_TAIL written back");
+    if (!ran_before) begin
+      longint unsigned accepts = ctl_desc_accepts.size();
+      require(second.row_bursts == 0, "the withdrawn job read rows");
+      require(host.memory.read32(second.slot) == second.words[31:0],
+              "a completion record was written over the withdrawn slot");
+      host.ring_doorbell();
+      host.wait_completion(second);
+      require(ctl_desc_accepts.size() > accepts, "B was not read again once posted again");
+    end else if (host.rung_tail != 2) begin
+      host.ring_doorbell();
+    end
+  end
+  host.wait_all();
+  host.final_checks();
+  start_at = start_of(second) - base;
+endtask
+
+task automatic test_tail_back();
+  longint unsigned desc_free;
+  longint unsigned start_free;
+  longint unsigned unused;
+  longint unsigned lead;
+  longint unsigned targets[$];
+  int unsigned ran = 0;
+  int unsigned withdrawn = 0;
+  bit ran_before;
+
+  tail_round(0, 0, desc_free, start_free, unused, ran_before);
+  require(desc_free != 0 && ran_before, "B was not fetched and run in the free run");
+  tail_round(4, 0, unused, unused, lead, ran_before);
+  lead -= 4;
+
+  // around B's descriptor AR, and around its start
+  for (int offset = -6; offset <= 6; offset++) targets.push_back(desc_free + longint'(offset));
+  for (int offset = -6; offset <= 4; offset++) targets.push_back(start_free + longint'(offset));
+  foreach (targets[n]) begin
+    longint unsigned desc_at;
+    longint unsigned start_at;
+    longint unsigned p_at;
+    tail_round(targets[n] - lead, 0, desc_at, start_at, p_at, ran_before);
+    require(p_at == targets[n], $sformatf("tail write PREADY at %0d, not %0d", p_at, targets[n]));
+    require(desc_at == 0 || desc_at == desc_free, $sformatf(
+            "B's descriptor AR at %0d, %0d in the free run", desc_at, desc_free));
+    require(desc_at == 0 || desc_at <= p_at + 2, $sformatf(
+            "B's descriptor AR first offered %0d cycles after the tail's PREADY",
+            desc_at - p_at));
+    require(ran_before == (start_free <= p_at + 1), $sformatf(
+            "tail written back with PREADY %0d cycles before B's start: B %0s", int'(start_free)
+            - int'(p_at), ran_before ? "ran" : "was withdrawn"));
+    if (ran_before) ran++;
+    else withdrawn++;
+  end
+
+  // behind the fetch pointer while A runs
+  tail_round(desc_free + 40 - lead, 1, unused, unused, unused, ran_before);
+  require(!ran_before, "B ran with the tail behind the fetch pointer");
+  $display("TAIL_BACK %0s %0d rounds: B's descriptor AR at %0d, start at %0d, %0d withdrawn, %0d ran",
+           build_name, targets.size(), desc_free, start_free, withdrawn, ran);
+  require(ran > 0 && withdrawn > 0, "the sweep did not cross B's start");
+endtask
 `endif
 
 task automatic run_timing_tests(input string name, output bit handled);
@@ -246,6 +431,8 @@ task automatic run_timing_tests(input string name, output bit handled);
   case (name)
 `ifndef RSY_NETLIST
     "start_race": test_start_race();
+    "reg_sample": test_reg_sample();
+    "tail_back": test_tail_back();
 `endif
     default: handled = 0;
   endcase
