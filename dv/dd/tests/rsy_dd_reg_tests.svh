@@ -188,7 +188,7 @@ task automatic test_ring_busy();
   // a job running, ENABLE on and then off
   running = random_job("running", shape(LOG2R + 2, 0, LOG2R, 8 * BEAT_SAMPLES, 0, 2));
   host.post_descriptor(running);
-  while (u_dut.job_active !== 1'b1) @(posedge clk);
+  while (!running.row_read_seen) @(posedge clk);
   host.read_ok(RSY_DD_REG_STATUS, status);
   require(status[RSY_DD_STS_BUSY], $sformatf("STATUS 0x%02h with a job running", status));
   expect_ring_refused("job running");
@@ -207,7 +207,7 @@ task automatic test_ring_busy();
                                                        shape(LOG2R + 1, 1, 2, 2 * BEAT_SAMPLES,
                                                              n % 2, 1)));
   host.post_descriptor(jobs[0]);
-  while (u_dut.job_active !== 1'b1) @(posedge clk);
+  while (!jobs[0].row_read_seen) @(posedge clk);
   host.post_descriptor(jobs[1]);
   host.post_descriptor(jobs[2]);
   finish_jobs();
@@ -480,7 +480,7 @@ task automatic test_counter_carry();
   // a LO read holds HI, so a carry between the two reads does not tear the value
   running = random_job("running", shape(LOG2R + 2, 0, LOG2R, 8 * BEAT_SAMPLES, 0, 2));
   host.post_descriptor(running);
-  while (u_dut.job_active !== 1'b1) @(posedge clk);
+  while (!running.row_read_seen) @(posedge clk);
   repeat (4) @(posedge clk);
   @(negedge clk);
   u_dut.u_regs.u_busy.low_q = 32'hffff_ffff - 24;
@@ -717,8 +717,8 @@ bit [15:0] held_only_recent = 0;
 // a descriptor is validated within the specification's 8 cycles of its last beat
 int unsigned validating;
 always @(posedge clk) begin
-  if (u_dut.axi_rvalid === 1'b1 && u_dut.axi_rready === 1'b1 && u_dut.axi_rid === RSY_DD_DESC_ID
-      && u_dut.axi_rlast === 1'b1)
+  if (axi_rvalid === 1'b1 && axi_rready === 1'b1 && axi_rid === RSY_DD_DESC_ID
+      && axi_rlast === 1'b1)
     validating <= 8;
   else if (validating != 0) validating <= validating - 1;
 end
@@ -1242,9 +1242,7 @@ initial begin
   string name;
   if ($value$plusargs("TEST=%s", name) && name == "random_start_map") begin
     #1;
-    if (!$isunknown(u_dut.job_tag) && u_dut.job_tag != 0) random_map_seen = 1;
-    if (!$isunknown(u_dut.regs_desc_base) && u_dut.regs_desc_base != 0) random_map_seen = 1;
-    if (!$isunknown(u_dut.job_head) && u_dut.job_head != 0) random_map_seen = 1;
+    random_map_seen = random_ports_seen();
   end
 end
 
@@ -1848,7 +1846,7 @@ task automatic test_ring_busy_drain();
   while (monitor.descriptor_reads == 0) @(posedge clk);
   host.enable(0);
   host.read_ok(RSY_DD_REG_STATUS, status);
-  require(status[RSY_DD_STS_BUSY] && !status[RSY_DD_STS_IDLE] && u_dut.job_active !== 1'b1,
+  require(status[RSY_DD_STS_BUSY] && !status[RSY_DD_STS_IDLE] && !job.desc_returned,
           $sformatf("STATUS 0x%02h with a descriptor read open and no job", status));
   expect_ring_refused("descriptor read open, ENABLE clear");
   require(read_open(RSY_DD_DESC_ID), "the descriptor read returned before the ring writes");
