@@ -80,16 +80,21 @@ access left open across the release of reset must have two, which the
 register checker (``a_two_waits``) and the top-level AXI checker
 (``a_apb_wait``) check.
 
-Some checks read nets inside ``u_dut``. All of them are nets of the
-specification's internal interfaces (``job_start``, ``job_active``,
-``job_stop``, ``job_head``, ``job_tag``, ``job_in_base``,
-``job_abort_done``, ``job_ev_*``, ``rtn_row_error``, ``rtn_ring_data``,
-``fetch_range``, ``fetch_table_error``, ``out_write_error``,
-``out_record_offer``, ``out_done``, ``tree_out_valid``, ``tree_out_data``,
-``out_tree_ready``, ``tree_wait_ring``, ``tree_wait_out``, ``regs_enable``,
-``regs_desc_base``) or of the ports. The counter tests preset or move the
-halves of a 64-bit counter through ``u_dut.u_regs.u_<counter>.low_q`` and
-``high_q``.
+Stops and starts are judged at the ports. A stop watch in the error tests
+runs in every test and applies the stop cycles and the record rule of
+Stopping a job to every job stopped by an error R beat, an error B or an
+abort, and job starts are taken from the completion records. The flow
+checker keeps the checks that need internal nets: the record's status
+against the units' own stop events (``a_record_status``), a stopped job's
+AR and AW against ``job_stop``, and ``STATUS.ABORT_DONE`` against its event
+and a second ABORT write (``a_abort_done_rise``, ``a_abort_done_cleared``).
+Some register tests still read nets inside ``u_dut``: ``counters``
+(``job_active``, ``out_done``, ``tree_wait_ring``, ``tree_wait_out``),
+``wait_out_handshake`` (``tree_out_valid``, ``out_tree_ready``),
+``status_busy`` (``job_active``, ``regs_enable``), ``irq_meet``
+(``job_ev_halt``, ``job_ev_abort_done``) and ``counter_carry``
+(``job_active``). The counter tests preset or move the halves of a 64-bit
+counter through ``u_dut.u_regs.u_<counter>.low_q`` and ``high_q``.
 
 Running the tests
 =================
@@ -181,7 +186,10 @@ The math and the data path
      - ``throughput_wide``, ``throughput_wide_stall``,
        ``throughput_narrow_stall``, ``start_gap``, ``start_gap_table``,
        ``throughput_table``, ``throughput_table_behind``
-     - Rates and gaps measured at the ports against the targets
+     - Rates and gaps measured at the ports against the targets.
+       ``start_gap_table`` also prints the gap to the first table AR after
+       the B (none when the burst came back before it) and requires the
+       first table AR 9 cycles after the descriptor's last beat
    * - Random shapes, tables, placements, invalid descriptors and memory
        behaviour
      - ``random`` (five seeds, one of them in the small build only),
@@ -278,30 +286,59 @@ Jobs and controls
        job's first table burst open (answered DECERR) (Controls)
      - ``abort_dropped_reads``
      - No halt, no read error, both jobs run once enabled again
-   * - A stopped job issues no new read or output burst (Errors)
-     - ``stop_quiet``
-     - No new row AR, table AR of the job or output AW offered after the
-       first cycle of ``job_stop``, for row SLVERR, row DECERR on one beat,
-       a later table burst's DECERR, an output SLVERR, RANGE and an abort,
-       all but RANGE required to stop with reads or writes still to come
+   * - A stopped job issues no new read or output burst, and its record
+       follows in the cycle the rule gives (Stopping a job)
+     - Every test, ``stop_quiet``
+     - The stop watch at the ports: no output AW first offered in the stop
+       cycle X or later, no row or table AR after X (after X - 1 for a
+       table error), the record AW in the latest of X + 1, the last R beat
+       plus 4 and the last output B plus 2. ``stop_quiet`` stops jobs by row
+       SLVERR, row DECERR on one beat, a later table burst's DECERR, an
+       output SLVERR and an abort, each required with reads or writes still
+       to come, and by RANGE, which only the flow checker judges
    * - The record follows the job's last read and last B (Completion,
        Errors)
      - Every test, ``read_errors``, ``write_errors``, ``stop_quiet``
-     - Monitor (row reads and output B), ``drain_watch`` in the memory,
-       ``stop_quiet`` also for the job's table reads
+     - Monitor (row reads and output B), ``drain_watch`` in the memory at
+       the record's first AW offer, ``stop_quiet`` also for the job's table
+       reads
    * - A second ABORT write after an abort has completed, and while one
        still has reads and writes open (Controls)
      - ``abort_twice``
-     - ``STATUS.ABORT_DONE`` cleared by the write and set again, its
-       interrupt, nothing fetched before it, the jobs after ENABLE
+     - The ABORT_DONE interrupt again after the second write, STATUS polled
+       until each interrupt with ABORT_DONE never shown earlier where it was
+       clear, nothing fetched or started before it, the jobs after ENABLE.
+       The flow checker requires the bit to fall after the second write
    * - Status priority of ABORTED, READ_ERROR, RANGE and WRITE_ERROR
        (Completion record)
      - ``status_priority``, ``range_write_error``
-     - Status against the stop events reported in the job, and RANGE with an
-       output write error in both orders. In ``status_priority`` the read
+     - Status against the stop events seen at the ports (RANGE counted first
+       when the job's row reads ended before its error beat returned), and
+       RANGE with an output write error in both orders, the job's last row
+       AR standing in for RANGE. In ``status_priority`` the read
        error returns after RANGE or a write error has stopped the job, so it
        also checks that an error on a read dropped after the stop counts for
        the status and ``READ_ERRORS``
+   * - A short job that fails ends around the next job's start, and the
+       next job runs exactly (Jobs, Stopping a job)
+     - ``start_race``
+     - Jobs that fail as INVALID, by RANGE at row 0, by SLVERR on the first
+       row burst and by ABORT 0 to 3 cycles after their start, each from
+       reset with the next job posted. AWREADY held back from the failing
+       record, the memory latency, the shapes and the error beat are swept
+       so that every gap between the two starts, from the shortest seen to
+       3R + 16 cycles more, occurs for every kind. The next job's samples,
+       bursts and record must match the model, its start must follow the
+       failing record's B within 40 cycles, and the failing job's status
+       and record must be right
+   * - ``DESC_TAIL`` written back past a fetched or held descriptor, and
+       behind the running job (Descriptor ring, Withdrawing descriptors)
+     - ``tail_back`` (known failure, see Known failures)
+     - The write's PREADY P swept from 6 cycles before the next
+       descriptor's AR to 6 after, and from 6 before its start to 4 after.
+       The job must run exactly when its start in a free run is by P + 1,
+       and otherwise read its slot no later than P + 2, leave
+       ``DESC_HEAD`` and its slot alone and be read again once posted again
 
 Errors
 ------
@@ -568,6 +605,14 @@ Registers
        specification. ``register_spec_map`` compares the testbench's
        register constants with a map written out by hand and reads the
        engine at those offsets
+   * - A read returns the state of its first access cycle, and a completion
+       shows in ``DESC_HEAD`` 2 cycles and in ``JOBS``, ``IRQ_STATUS.DONE``
+       and ``STATUS.BUSY`` 3 cycles after its B (Register reads)
+     - ``reg_sample``
+     - The B of one job from 5 cycles before a read's first access cycle to
+       2 after, each from reset. The value must show the completion exactly
+       when the B plus its delay is at most the first access cycle, so
+       never for a B in the read's setup, first access or PREADY cycle
 
 Unit benches
 ============
@@ -629,9 +674,19 @@ What is not tested
 * ``WAIT_RING`` is compared only with the network's own ``tree_wait_ring``
   pulses. No net of the specification shows a row reader without a sample,
   so the testbench has no count of its own.
-* No port shows a job's start, so ``busy_span`` takes it from ``job_start``,
-  and ``counters`` compares ``BUSY`` with ``job_active`` and ``out_done``,
-  which the engine drives.
+* ``busy_span`` takes each job's start from its completion record, as the
+  specification defines it, while ``counters`` still compares ``BUSY`` with
+  ``job_active`` and ``out_done``, which the engine drives.
+* A RANGE stop has no event at the ports, so its stop cycle is judged only by
+  the flow checker, and ``range_write_error`` takes the job's last row AR as
+  the time of RANGE. A read error that is not the job's first stop event is
+  not given its own stop cycle.
+* In ``start_race`` a read error job cannot end sooner than about 37 cycles
+  (large) or 38 (small) after its start, against 13 for INVALID, so for that
+  kind the next start falls only on the later part of the failing job's
+  output set-up.
+* ``reg_sample`` places only the completion B against a read. The other
+  delays of Register reads are not swept.
 * In ``desc_withdraw`` the withdrawn request waits behind a row AR at the
   port, so no top-level test clears ENABLE or aborts while a descriptor AR
   itself waits unaccepted at the port. The fetch bench's ``desc_wait`` does.
@@ -665,5 +720,7 @@ What is not tested
 Known failures
 ==============
 
-``dv/dd/tests/known_failures.list`` and the known-failure lists of the unit
-benches are empty, so every failing run fails its make target.
+``dv/dd/tests/known_failures.list`` holds ``tail_back`` in both builds. The
+committed job unit goes on fetching past a ``DESC_TAIL`` written back behind
+its fetch pointer, which the specification forbids. The known-failure lists of
+the unit benches are empty.
