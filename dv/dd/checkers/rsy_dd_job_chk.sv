@@ -1,7 +1,8 @@
 module rsy_dd_job_chk #(
   parameter int AW = 40,
   parameter int PTR_W = 16,
-  parameter int SW = 3
+  parameter int SW = 3,
+  parameter int DSIZE_W = 4
 ) (
   input logic clk,
   input logic rst_n,
@@ -9,7 +10,10 @@ module rsy_dd_job_chk #(
   input logic regs_abort,
   input logic regs_enable_set,
   input logic regs_ring_write,
+  input logic [DSIZE_W-1:0] regs_desc_size,
+  input logic [PTR_W-1:0] regs_desc_tail,
   input logic fetch_desc_ack,
+  input logic fetch_table_error,
   input logic rtn_desc_valid,
   input logic rtn_desc_last,
   input logic out_record_offer,
@@ -36,6 +40,7 @@ module rsy_dd_job_chk #(
   input logic job_desc_req,
   input logic [AW-1:0] job_desc_addr_req,
   input logic [PTR_W-1:0] fetch_ptr_q,
+  input logic [PTR_W-1:0] desc_index_q,
   input logic held_q,
   input logic desc_out_q,
   input logic desc_stop,
@@ -158,6 +163,28 @@ module rsy_dd_job_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     job_abort_done && !regs_enable_set && !regs_abort |=> job_abort_done);
 
+  // only a descriptor that the tail posts is read or started
+  wire [PTR_W-1:0] index_gap = regs_desc_tail - desc_index_q - PTR_W'(1);
+  wire index_posted = index_gap < (PTR_W'(1) << regs_desc_size);
+
+  a_request_posted :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(job_desc_req) |-> $past(index_posted));
+
+  a_start_posted :
+  assert property (@(posedge clk) disable iff (!rst_n) job_start |-> $past(index_posted));
+
+  // no descriptor read starts while a dropped one may still return
+  a_stale_no_request :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(job_desc_req) |-> !stale_q);
+
+  // a table error stops the job in its own cycle, and comes only for a started job
+  a_table_stop :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_table_error |-> job_stop);
+
+  a_table_error_running :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fetch_table_error |-> job_active && !job_start);
+
   a_abort_blocks :
   assert property (@(posedge clk) disable iff (!rst_n) abort_busy_q |-> !job_abort_done);
 
@@ -185,9 +212,10 @@ module rsy_dd_job_chk #(
 endmodule
 
 bind rsy_dd_job rsy_dd_job_chk #(
-  .AW   (RSY_DD_AXI_AW),
-  .PTR_W(RSY_DD_DPTR_W),
-  .SW   (RSY_DD_STATUS_W)
+  .AW     (RSY_DD_AXI_AW),
+  .PTR_W  (RSY_DD_DPTR_W),
+  .SW     (RSY_DD_STATUS_W),
+  .DSIZE_W(RSY_DD_DSIZE_W)
 ) u_job_chk (
   .clk                (clk),
   .rst_n              (rst_n),
@@ -195,7 +223,10 @@ bind rsy_dd_job rsy_dd_job_chk #(
   .regs_abort         (regs_abort),
   .regs_enable_set    (regs_enable_set),
   .regs_ring_write    (regs_ring_write),
+  .regs_desc_size     (regs_desc_size),
+  .regs_desc_tail     (regs_desc_tail),
   .fetch_desc_ack     (fetch_desc_ack),
+  .fetch_table_error  (fetch_table_error),
   .rtn_desc_valid     (rtn_desc_valid),
   .rtn_desc_last      (rtn_desc_last),
   .out_record_offer   (out_record_offer),
@@ -222,6 +253,7 @@ bind rsy_dd_job rsy_dd_job_chk #(
   .job_desc_req       (job_desc_req),
   .job_desc_addr_req  (job_desc_addr_req),
   .fetch_ptr_q        (fetch_ptr_q),
+  .desc_index_q       (desc_index_q),
   .held_q             (held_q),
   .desc_out_q         (desc_out_q),
   .desc_stop          (desc_stop),

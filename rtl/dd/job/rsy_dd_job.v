@@ -114,7 +114,7 @@ module rsy_dd_job (
   output reg job_start;
   output reg job_active;
   output reg job_invalid;
-  output reg job_stop;
+  output wire job_stop;
   output wire [SW-1:0] job_status;
   output reg [AW-1:0] job_in_base;
   output reg [AW-1:0] job_out_base;
@@ -140,11 +140,13 @@ module rsy_dd_job (
 
   // ring pointers
   reg [PTR_W-1:0] fetch_ptr_q;
+  reg [PTR_W-1:0] desc_index_q;
 
   // descriptor read and hold
   reg prep_q;
   reg [PTR_W-1:0] slot_q;
   reg desc_out_q;
+  reg offered_q;
   reg stale_q;
   reg beat_q;
   reg beat_error_q;
@@ -158,6 +160,7 @@ module rsy_dd_job (
   reg range_flag_q;
   reg write_flag_q;
   reg record_q;
+  reg stop_q;
 
   // abort
   reg abort_busy_q;
@@ -186,6 +189,14 @@ module rsy_dd_job (
   wire ctrl_event;
   wire halted;
   wire [PTR_W-1:0] size_mask;
+  wire [PTR_W-1:0] fetch_gap;
+  wire [PTR_W-1:0] desc_gap;
+  wire fetch_posted;
+  wire read_pending;
+  wire desc_live;
+  wire pull;
+  wire stale_set;
+  wire stale_clear;
   wire [AW-1:0] fetch_addr;
   wire fetch_go;
   wire desc_stop;
@@ -233,17 +244,33 @@ module rsy_dd_job (
   assign desc_table = desc_q[RSY_DD_DW_SHAPE*32+RSY_DD_SF_TABLE];
   assign desc_tag = desc_q[RSY_DD_DW_TAG*32+:RSY_DD_JTAG_W];
 
-  // descriptor request
+  // posted slots: tail minus index from 1 to the ring size, in 16-bit arithmetic
   assign size_mask = ~({PTR_W{1'b1}} << regs_desc_size);
+  assign fetch_gap = regs_desc_tail - fetch_ptr_q - PTR_ONE;
+  assign desc_gap = regs_desc_tail - desc_index_q - PTR_ONE;
+  assign fetch_posted = (fetch_gap & ~size_mask) == {PTR_W{1'b0}};
+
+  // a descriptor read, validated or held, that the tail no longer posts is withdrawn
+  assign read_pending = job_desc_req || offered_q || desc_out_q;
+  assign desc_live = prep_q || read_pending || check_busy || held_q;
+  assign pull = desc_live && ((desc_gap & ~size_mask) != {PTR_W{1'b0}});
+
+  // descriptor request
   assign fetch_addr = regs_desc_base + {{(AW - PTR_W - AS) {1'b0}}, slot_q, {AS{1'b0}}};
-  assign fetch_go = regs_enable && !halted && !abort_busy_q && !ctrl_event
-      && (fetch_ptr_q != regs_desc_tail) && !prep_q && !job_desc_req && !desc_out_q && !check_busy
-      && !held_q;
+  assign fetch_go = regs_enable && !halted && !abort_busy_q && !ctrl_event && fetch_posted
+      && !prep_q && !job_desc_req && !desc_out_q && !check_busy && !held_q && !stale_q;
 
   // a request whose AR has not been offered is withdrawn when fetching stops; one
   // already offered is still accepted, even after a withdrawal, and a request made
   // again for the same slot meanwhile is answered by that read
-  assign desc_stop = !regs_enable || halted || abort_busy_q || ctrl_event || done_error;
+  assign desc_stop = !regs_enable || halted || abort_busy_q || ctrl_event || done_error || pull;
+
+  // A read that may still return after an abort or a withdrawal is dropped. Whether
+  // a withdrawn request reached the AR channel is not known here, so offered_q
+  // stands for it until the acceptance or until the fetch shows no AR, and no read
+  // starts while a dropped one may still come.
+  assign stale_set = regs_abort || (pull && read_pending);
+  assign stale_clear = read_end || (!job_desc_req && !desc_out_q && fetch_idle);
 
   // the slot is masked a cycle ahead of the address add
   always @(posedge clk or negedge rst_n) begin
@@ -253,6 +280,7 @@ module rsy_dd_job (
       job_desc_req <= 1'b0;
       job_desc_addr_req <= {AW{1'b0}};
       desc_out_q <= 1'b0;
+      offered_q <= 1'b0;
       stale_q <= 1'b0;
     end else begin
       prep_q <= fetch_go;
@@ -260,9 +288,14 @@ module rsy_dd_job (
         slot_q <= fetch_ptr_q & size_mask;
       end
 
+      // the address loads with every prepared read, as no read or held descriptor
+      // needs the old one then, which keeps the withdrawal compare off its enable
+      if (prep_q) begin
+        job_desc_addr_req <= fetch_addr;
+      end
+
       if (prep_q && !desc_stop && !desc_out_q && !fetch_desc_ack) begin
         job_desc_req <= 1'b1;
-        job_desc_addr_req <= fetch_addr;
       end else if (fetch_desc_ack) begin
         job_desc_req <= 1'b0;
       end else if (desc_stop) begin
@@ -275,18 +308,22 @@ module rsy_dd_job (
         desc_out_q <= 1'b0;
       end
 
-      // every descriptor read still to return when an abort is written is dropped,
-      // and none is left once the abort completes
-      if (read_end || (abort_busy_q && abort_idle)) begin
+      if (fetch_desc_ack || (!job_desc_req && fetch_idle)) begin
+        offered_q <= 1'b0;
+      end else if (job_desc_req) begin
+        offered_q <= 1'b1;
+      end
+
+      if (stale_clear) begin
         stale_q <= 1'b0;
-      end else if (regs_abort) begin
+      end else if (stale_set) begin
         stale_q <= 1'b1;
       end
     end
   end
 
   // descriptor beats
-  assign beat_drop = stale_q || ctrl_event;
+  assign beat_drop = stale_q || ctrl_event || pull;
   assign beat_take = rtn_desc_valid && !beat_drop;
   assign beat_spread = {RSY_DD_DESC_BEATS{rtn_desc_data}};
   assign read_end = rtn_desc_valid && rtn_desc_last;
@@ -327,7 +364,7 @@ module rsy_dd_job (
     .clk                (clk),
     .rst_n              (rst_n),
     .check_start        (read_ok),
-    .check_kill         (ctrl_event),
+    .check_kill         (ctrl_event || pull),
     .desc_in_base_low   (desc_in_base[AS-1:0]),
     .desc_out_base_low  (desc_out_base[AS-1:0]),
     .desc_table_base_low(desc_table_base[AS-1:0]),
@@ -347,9 +384,9 @@ module rsy_dd_job (
   );
 
   // held descriptor and fetch pointer
-  assign hold = check_done && !ctrl_event;
+  assign hold = check_done && !ctrl_event && !pull;
   assign start_go = held_q && !job_active && regs_enable && !halted && !abort_busy_q
-      && !ctrl_event && fetch_rows_idle;
+      && !ctrl_event && !pull && fetch_rows_idle;
 
   assign job_next_table = held_q && held_valid_q && desc_table;
   assign job_next_table_base = desc_table_base;
@@ -358,26 +395,31 @@ module rsy_dd_job (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fetch_ptr_q <= {PTR_W{1'b0}};
+      desc_index_q <= {PTR_W{1'b0}};
       held_q <= 1'b0;
       held_valid_q <= 1'b0;
       job_next_discard <= 1'b0;
     end else begin
       if (regs_ring_write) begin
         fetch_ptr_q <= {PTR_W{1'b0}};
-      end else if (regs_abort && held_q) begin
-        fetch_ptr_q <= fetch_ptr_q - PTR_ONE;
+      end else if ((regs_abort || pull) && held_q) begin
+        fetch_ptr_q <= desc_index_q;
       end else if (hold) begin
         fetch_ptr_q <= fetch_ptr_q + PTR_ONE;
       end
 
-      if (ctrl_event || start_go) begin
+      if (fetch_go) begin
+        desc_index_q <= fetch_ptr_q;
+      end
+
+      if (ctrl_event || pull || start_go) begin
         held_q <= 1'b0;
       end else if (hold) begin
         held_q <= 1'b1;
         held_valid_q <= check_valid;
       end
 
-      job_next_discard <= ctrl_event && held_q;
+      job_next_discard <= (ctrl_event || pull) && held_q;
     end
   end
 
@@ -455,7 +497,7 @@ module rsy_dd_job (
       range_flag_q <= 1'b0;
       write_flag_q <= 1'b0;
       record_q <= 1'b0;
-      job_stop <= 1'b0;
+      stop_q <= 1'b0;
     end else begin
       abort_delay_q <= regs_abort;
       if (start_go) begin
@@ -464,7 +506,7 @@ module rsy_dd_job (
         range_flag_q <= 1'b0;
         write_flag_q <= 1'b0;
         record_q <= 1'b0;
-        job_stop <= 1'b0;
+        stop_q <= 1'b0;
       end else if (job_active) begin
         if (!record_q) begin
           read_flag_q <= live_read;
@@ -478,11 +520,16 @@ module rsy_dd_job (
           end
         end
         if (ev_read || fetch_range || out_write_error || abort_delay_q) begin
-          job_stop <= 1'b1;
+          stop_q <= 1'b1;
         end
       end
     end
   end
+
+  // A table error reaches this unit a cycle later than a row error, because the
+  // row fetch registers it, so it stops the job at once to give both one stop cycle.
+  // It is left ungated: a table error only comes for the running job after its start.
+  assign job_stop = stop_q || fetch_table_error;
 
   // completion
   assign done = out_done && job_active;

@@ -359,6 +359,7 @@ module rsy_dd_job_tb;
   int disable_per_mille;
   int stall_percent;
   int enable_in_abort_percent;
+  int pull_per_mille;
 
   // cases that each test must reach
   int seen_status[8];
@@ -379,6 +380,11 @@ module rsy_dd_job_tb;
   int seen_gap_checks;
   int max_gap;
   int seen_preview;
+  int seen_pull;
+  int seen_pull_request;
+  int seen_pull_read;
+  int seen_pull_discard;
+  int seen_pull_rewritten;
 
   // descriptor reads
   int load_wait;
@@ -452,6 +458,13 @@ module rsy_dd_job_tb;
   bit prev_halt_desc;
   bit prev_halt_completion;
 
+  // DESC_TAIL written back: the pulled tail applies from pull_at to unpull_at - 1
+  longint pull_at;
+  longint unpull_at;
+  int pull_value;
+  bit prev_pull;
+  int tail_prev;
+
   task automatic fail(string text);
     errors++;
     $error("cycle %0d: %s", cyc, text);
@@ -474,11 +487,22 @@ module rsy_dd_job_tb;
 
   function automatic longint first_stop();
     longint first = NONE;
+    // a table error stops the job in its own cycle, the others a cycle later
     for (int kind = 0; kind < 4; kind++) begin
-      if (ev_cycle[kind] != NONE && ev_cycle[kind] + 1 < first) first = ev_cycle[kind] + 1;
+      longint delay = kind == EV_TABLE ? 0 : 1;
+      if (ev_cycle[kind] != NONE && ev_cycle[kind] + delay < first) first = ev_cycle[kind] + delay;
     end
     if (abort_cycle != NONE && abort_cycle + 2 < first) first = abort_cycle + 2;
     return first;
+  endfunction
+
+  // the 16-bit posted window of the tail
+  function automatic bit posted16(int tail, int index);
+    return ((tail - index - 1) & 32'hffff) < (1 << ring_size);
+  endfunction
+
+  function automatic bit pulled_in(longint at);
+    return pull_at != NONE && at >= pull_at && at < unpull_at;
   endfunction
 
   // the next descriptor has been read and has had time to be validated
@@ -611,6 +635,8 @@ module rsy_dd_job_tb;
     // stalled AR channel would, and offers it until it is accepted ack_wait cycles
     // later. A request not yet taken can be withdrawn, a taken one is always accepted.
     if (job_desc_req && !prev_req) begin
+      if (!posted16(tail_prev, started))
+        fail($sformatf("descriptor %0d requested while DESC_TAIL %0d does not post it", started, tail_prev));
       if (!prev_enable) fail("descriptor read requested while disabled");
       if (prev_halted) fail("descriptor read requested while halted");
       if (abort_live && !regs_abort) fail("descriptor read requested during an abort");
@@ -640,10 +666,14 @@ module rsy_dd_job_tb;
       end
     end
 
-    // an abort drops the read in flight and the one offered
-    if (regs_abort) begin
+    // an abort or the tail moved back drops the read in flight and the one offered
+    if (regs_abort || pull_at == now) begin
       if (read_live) read_stale = 1'b1;
       if (req_taken || fetch_desc_ack) request_stale = 1'b1;
+    end
+    if (pull_at == now) begin
+      if (job_desc_req && !req_taken && !fetch_desc_ack) seen_pull_request++;
+      if (read_live || req_taken || fetch_desc_ack) seen_pull_read++;
     end
 
     if (fetch_desc_ack) begin
@@ -695,7 +725,7 @@ module rsy_dd_job_tb;
         read_end_index = read_index;
         // an abort in the cycle of the last beat drops the descriptor but keeps its error
         read_end_stale = read_stale;
-        read_end_cut = abort_at == next && !abort_live;
+        read_end_cut = abort_at == next && !abort_live || pull_at == next;
         read_end_error = read_error_beat >= 0;
         read_end_ok = !read_end_error && !read_end_stale && !read_end_cut;
         if (read_end_cut && read_end_error) seen_cut_error++;
@@ -744,15 +774,17 @@ module rsy_dd_job_tb;
     if (job_start || job_next_discard) next_table_seen = 1'b0;
     if (job_next_discard) begin
       seen_discard++;
-      if (!prev_abort && !prev_ring_write) fail("held descriptor discarded without an abort");
+      if (prev_pull) seen_pull_discard++;
+      if (!prev_abort && !prev_ring_write && !prev_pull)
+        fail("held descriptor discarded without an abort or a withdrawal");
     end
     if (expect_discard && !job_next_discard) fail("held descriptor not discarded by the abort");
     expect_discard = 1'b0;
 
     // job start
     if (job_start) begin
-      if (started >= posted) begin
-        fail("job started past the tail");
+      if (started >= posted || !posted16(tail_prev, started)) begin
+        fail($sformatf("job %0d started past DESC_TAIL %0d", started, tail_prev));
       end else begin
         f = decode(descs[started]);
         if (job_invalid !== !desc_expect_valid[started])
@@ -803,7 +835,37 @@ module rsy_dd_job_tb;
         abort_at = work_end + 3 - rnd(0, 11);
       if (abort_at != NONE && abort_at <= now) abort_at = now + 1;
     end
-    if (gap_deadline != NONE && (!regs_enable || abort_live)) gap_deadline = NONE;
+    // the tail moved back: what is in flight for the next descriptor is dropped, and its
+    // slot is written again with another descriptor that a stale read must not show
+    if (pull_at == now) begin
+      seen_pull++;
+      expect_discard = held_for_sure(now);
+      read_end_ok = 1'b0;
+      if (started < posted && !posted16(regs_desc_tail, started)) begin
+        int rule = (rnd(1, 100) <= 20) ? rnd(1, 12) : 0;
+        fields_t fresh = make_valid(rnd(0, 3) == 0);
+        if (rule != 0) fresh = break_rule(fresh, rule);
+        descs[started] = encode(fresh);
+        desc_expect_valid[started] = failed_rules(descs[started]) == 0;
+        desc_break[started] = rule;
+        slot_mem[started%(1<<ring_size)] = descs[started];
+        seen_pull_rewritten++;
+      end
+    end
+    if (pull_at != NONE && now >= unpull_at) pull_at = NONE;
+    if (pull_at == NONE && pull_per_mille != 0 && !ring_write_request && rnd(1, 1000) <= pull_per_mille) begin
+      pull_at = next;
+      unpull_at = next + rnd(3, 60);
+      case (rnd(0, 3))
+        0: pull_value = started;
+        1: pull_value = started - rnd(1, 3);
+        2: pull_value = started - rnd(1, 65535 - (1 << ring_size));
+        default: pull_value = started + (1 << ring_size) + rnd(2, 1000);
+      endcase
+    end
+
+    if (gap_deadline != NONE && (!regs_enable || abort_live || pulled_in(now) || pulled_in(next)))
+      gap_deadline = NONE;
     if (gap_deadline != NONE && now >= gap_deadline) begin
       fail($sformatf("next job not started within 4 cycles of the completion in cycle %0d", last_done));
       gap_deadline = NONE;
@@ -949,13 +1011,15 @@ module rsy_dd_job_tb;
       ring_write_request = 1'b0;
     end
     post_descriptors();
-    regs_desc_tail <= RSY_DD_DPTR_W'(posted);
+    regs_desc_tail <= RSY_DD_DPTR_W'(pulled_in(next) ? pull_value : posted);
 
     prev_req = job_desc_req;
     prev_ack = fetch_desc_ack;
     // the job's own reasons to stop fetching, as seen in this cycle
     prev_stop = !regs_enable || halted || abort_live || regs_abort || regs_ring_write
-        || (out_done && out_done_resp[1]);
+        || (out_done && out_done_resp[1]) || !posted16(regs_desc_tail, started);
+    prev_pull = pulled_in(now);
+    tail_prev = regs_desc_tail;
     prev_enable = regs_enable;
     prev_halted = halted;
     prev_abort = regs_abort;
@@ -1018,6 +1082,8 @@ module rsy_dd_job_tb;
     gap_deadline = NONE;
     pending_done_check = NONE;
     read_end_cycle = NONE;
+    pull_at = NONE;
+    unpull_at = NONE;
     offer_end = -1;
     offer_cycle = NONE;
     done_cycle = NONE;
@@ -1084,6 +1150,14 @@ module rsy_dd_job_tb;
         disable_per_mille = 30;
         stall_percent = 40;
       end
+      "tail_back": begin
+        start_ring(rnd(1, 3));
+        add_random(120, 10);
+        event_percent = 20;
+        disable_per_mille = 10;
+        stall_percent = 30;
+        pull_per_mille = 40;
+      end
       "withdraw_halt": begin
         start_ring(2);
         add_random(40, 10);
@@ -1141,6 +1215,9 @@ module rsy_dd_job_tb;
       fail("abort_enable test missed a case");
     if (test_name == "withdraw" && (seen_withdraw < 5 || seen_taken_withdrawn == 0))
       fail("withdraw test missed a case");
+    if (test_name == "tail_back" && (seen_pull_request < 3 || seen_pull_read < 3 || seen_pull_discard < 3
+        || seen_pull_rewritten < 10))
+      fail("tail_back test missed a case");
     if (test_name == "withdraw_halt" && (seen_withdraw == 0 || seen_halt_completion < 8))
       fail("withdraw_halt test missed a case");
     if (test_name == "abort_halt" && (seen_cut_error < 8 || seen_halt_desc < 8))
@@ -1155,6 +1232,8 @@ module rsy_dd_job_tb;
     $display("descriptor errors in the abort's cycle %0d", seen_cut_error);
     $display("descriptor requests withdrawn %0d, and after their AR was offered %0d",
              seen_withdraw, seen_taken_withdrawn);
+    $display("tail moved back %0d: requests withdrawn %0d, reads dropped %0d, held discarded %0d, slots rewritten %0d",
+             seen_pull, seen_pull_request, seen_pull_read, seen_pull_discard, seen_pull_rewritten);
     $display("previews %0d, halts desc %0d completion %0d, ring writes %0d, start gaps %0d (longest %0d)",
              seen_preview, seen_halt_desc, seen_halt_completion, seen_ring_write, seen_gap_checks, max_gap);
     if (errors == 0) $display("TEST %s PASS", test_name);
