@@ -5,4 +5,5 @@ dv/dd/tb/rsy_dd_tb_pkg.sv
 dv/dd/tb/rsy_dd_host_if.sv
 dv/models/rsy_hbm.sv
 -f dv/dd/checkers/files.f
+dv/dd/tb/rsy_dd_cover.sv
 dv/dd/tb/rsy_dd_tb.sv
