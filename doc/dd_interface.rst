@@ -643,11 +643,14 @@ From the stop cycle on, the job offers no new transfer of its own:
   later. After an error on a table burst the last is X-1, because the row
   fetch sees the error a cycle ahead of the rest of the engine. An AR offered
   earlier stays offered until it is accepted.
-* the completion record's AW is first offered in the latest of the cycles
-  X+1, Er+4 and Eb+2, where Er is the last R beat of the job's row and table
-  reads and Eb the B response of its last output burst. A job that had
-  offered every output burst before X does not wait for X+1, and its record
-  follows Er and Eb as for a job that completes normally.
+* the completion record's AW is first offered no earlier than the latest of
+  the cycles X+1, Er+4 and Eb+2, where Er is the last R beat of the job's row
+  and table reads and Eb the B response of its last output burst, and at most
+  32 cycles (large build) or 64 (small) after it. It comes in that cycle
+  unless output data of the job was waiting for its AW at the stop, which the
+  output writer clears at one group of rows per cycle. A job that had offered
+  every output burst before X does not wait for X+1, and its record follows
+  Er and Eb as for a job that completes normally.
 
 A held descriptor whose first table burst, read before its start, returned
 an error response stops as its job starts. It reads no row burst, writes no
