@@ -357,3 +357,57 @@ as ``unit:test``.
        scheduler's checker, which reports the old ordering planted in a copy
        by ``make test-dd-out-fault``
      - passes
+   * - C9
+     - An error response on a table burst stopped its job a cycle later than
+       one on a row burst (``job_stop`` four cycles after the beat instead
+       of three), so an output AW could still be first offered three cycles
+       after the beat.
+     - low
+     - ``job_stop`` rises in the cycle of ``fetch_table_error``, so every
+       error R beat gives the stop cycle E+3 of Stopping a job.
+     - ``job:basic``, ``job:withdraw`` and ``job:tail_back``, which check
+       ``job_stop`` in every cycle and fail on the old unit, and
+       ``a_table_stop`` of the job checker. The stop watch of the top-level
+       tests checks the figures at the ports, but ``stop_quiet`` also passes
+       on the old unit, because no AW came in that cycle
+     - passes
+   * - C10
+     - ``DESC_TAIL`` written behind the fetch pointer made the engine read
+       the slots after it through the whole 16-bit index space, because
+       fetching compared the pointer with the tail for inequality. A tail
+       written back past a descriptor read in flight, being validated or
+       held still ran that descriptor.
+     - high
+     - A slot is fetched only while the tail posts it (tail minus index from
+       1 to ``2^DESC_SIZE``), and a read, validation or held descriptor whose
+       slot the tail no longer posts is withdrawn, with its read dropped and
+       its table reads discarded, as Withdrawing descriptors gives.
+     - ``tail_back``, ``job:tail_back``, which also rewrites each withdrawn
+       slot so that a stale read would run the wrong job, and
+       ``a_request_posted``, ``a_start_posted`` and ``a_stale_no_request``
+       of the job checker. Both tests fail on the old unit
+     - passes
+   * - C11
+     - The specification gave a stopped job's completion record only as
+       following the last B and the last read. The output writer drains the
+       rows still waiting for their AW at one group per cycle after a stop,
+       so the record can come up to 32 (large) or 64 (small) cycles after
+       the rule's cycle. Found by reading, not seen in a test.
+     - low
+     - Specification only. Stopping a job gives the record's cycle and this
+       bound, and the drain is kept.
+     - The stop watch of every top-level test checks the exact cycle, which
+       about 400 stopped jobs of ``random_faults`` met. No test queues rows
+       at a stop, so the bound itself is not exercised
+     - open
+   * - C12
+     - The specification did not say which cycle a register read samples,
+       and counted a table job's start rule without saying whether it waits
+       for the first table burst.
+     - low
+     - Specification only, the RTL unchanged. A read returns the first
+       access cycle's state with the delays of Register reads, and the
+       start rule counts from the previous record's B to the first row AR,
+       the first table burst being read at validation.
+     - ``reg_sample``, ``start_gap``, ``start_gap_table``
+     - passes
