@@ -396,10 +396,10 @@ as ``unit:test``.
      - low
      - Specification only. Stopping a job gives the record's cycle and this
        bound, and the drain is kept.
-     - The stop watch of every top-level test checks the exact cycle, which
-       about 400 stopped jobs of ``random_faults`` met. No test queues rows
+     - The stop watch of every top-level test checks the exact cycle, and
+       ``stop_quiet`` and ``random_faults`` pass with it. No test queues rows
        at a stop, so the bound itself is not exercised
-     - open
+     - bound not tested
    * - C12
      - The specification did not say which cycle a register read samples,
        and counted a table job's start rule without saying whether it waits
