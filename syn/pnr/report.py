@@ -102,6 +102,10 @@ def main():
         if not re.search(rf"^{group} group .*\n(.*\n)*?.*-?[0-9.]+ \((MET|VIOLATED)\)", reset_paths, re.MULTILINE):
             fail(f"no {group} check through rst_sync_n in {signoff_path}")
 
+    # the flow's own table of stage times, in s and MB
+    flow_log_path = work / "flow.log"
+    flow_seconds, flow_mb = figure(read(flow_log_path), r"^Total\s+([0-9]+)\s+([0-9]+)\s*$", flow_log_path)
+
     netlist_path = results / "6_final.v"
     port_count, unconstrained = port_delays(netlist_path, final_sdc_path)
 
@@ -111,6 +115,7 @@ def main():
     print(f"{build}: area {area:.0f} um2, utilization {utilization:.0f}%, "
           f"{cells} cells and {macros} macros")
     print(f"{build}: reset recovery and removal timed: {'yes' if reset_timed else 'no'}")
+    print(f"{build}: flow stages took {int(flow_seconds) / 60:.1f} min, at most {int(flow_mb) / 1024:.1f} GB")
     print(f"{'corner':8}{'setup WNS':>12}{'setup TNS':>12}{'hold WNS':>12}{'hold TNS':>12}  (ps)")
     for corner in CORNERS:
         setup, hold = timing[corner, "setup"], timing[corner, "hold"]
