@@ -56,6 +56,10 @@ COVERAGE_RANDOM_INIT := +verilator+rand+reset+2
 COVERAGE_TARGET := 90
 COVERAGE_LISTS := $(TEST_LIST)
 COVERAGE_PLAN := doc/verification.rst
+COVERAGE_DD_PLAN := doc/dd_verification.rst
+COVERAGE_DD_WAIVERS :=
+# tests of the engine's list that the coverage run leaves out (make test-dd runs them)
+COVERAGE_DD_SKIP := largest_job
 FORMAL_TIMEOUT ?= 1800
 
 .PHONY: help lint test test-top elab synth synth-small coverage formal mutants regs-sv tool-check clean
@@ -71,8 +75,9 @@ help:
 	@echo "make pnr          one build laid out at both corners (BUILD=small or large), then pnr-report"
 	@echo "make pnr-report   routed nets, DRC, setup and hold WNS and TNS per corner, area and cells of a layout"
 	@echo "                  BLOCK=dd on either lays out the dedispersion engine in $(BUILD_DIR)/pnr/dd-BUILD"
-	@echo "make coverage     every test list in Verilator: line and branch coverage ($(COVERAGE_TARGET)% target)"
-	@echo "                  and every cover point of $(COVERAGE_PLAN) hit in each build it lists"
+	@echo "make coverage     both blocks' test lists in Verilator: line and branch coverage ($(COVERAGE_TARGET)% target)"
+	@echo "                  of rtl/ and of rtl/dd/, and every cover point of $(COVERAGE_PLAN) and"
+	@echo "                  $(COVERAGE_DD_PLAN) hit in each build it lists (coverage-top, coverage-dd for one)"
 	@echo "make formal       every dv/formal/*/*.sby"
 	@echo "make mutants      every row of dv/mutants/mutants.tsv (MUTANT_IDS=m03 for one)"
 	@echo "                  the table is drawn once by $(PYTHON) dv/mutants/draw.py, which only adds rows"
@@ -162,7 +167,18 @@ synth-small: tool-check
 	$(SYNTH) $(BUILD_DIR)/synth-small $(call DESIGN_LIST,small) syn/constraints.sdc $(SYNTH_THREADS) $(SYNTH_LIBS)
 endif
 
+.PHONY: coverage-top coverage-dd
+
 coverage: tool-check regs-sv
+	@status=0; \
+	$(MAKE) --no-print-directory coverage-top || status=1; \
+	$(MAKE) --no-print-directory coverage-dd || status=1; \
+	for part in coverage coverage-dd; do \
+	  cat $(BUILD_DIR)/$$part/figure.txt 2>/dev/null || { echo "$$part: no figure" >&2; status=1; }; \
+	done; \
+	exit $$status
+
+coverage-top: tool-check regs-sv
 	rm -rf $(BUILD_DIR)/coverage
 	mkdir -p $(BUILD_DIR)/coverage
 	cat $(COVERAGE_LISTS) > $(BUILD_DIR)/coverage/tests.list
@@ -174,9 +190,35 @@ coverage: tool-check regs-sv
 	  --files-large '$(call TB_LISTS,large)' --files-small '$(call TB_LISTS,small)' || status=1; \
 	verilator_coverage --write-info $(BUILD_DIR)/coverage/merged.info \
 	  $(BUILD_DIR)/coverage/*/coverage.dat || status=1; \
-	$(PYTHON) dv/scripts/coverage_summary.py $(BUILD_DIR)/coverage/merged.info \
-	  --under rtl/ --exclude rtl/macros/ --target $(COVERAGE_TARGET) \
-	  --plan $(COVERAGE_PLAN) --data $(BUILD_DIR)/coverage/*/coverage.dat || status=1; \
+	$(PYTHON) dv/scripts/coverage_summary.py $(BUILD_DIR)/coverage/merged.info --name Rousay-HSU \
+	  --under rtl/ --exclude rtl/macros/ --exclude rtl/dd/ --target $(COVERAGE_TARGET) \
+	  --plan $(COVERAGE_PLAN) --figure $(BUILD_DIR)/coverage/figure.txt \
+	  --data $(BUILD_DIR)/coverage/*/coverage.dat || status=1; \
+	exit $$status
+
+coverage-dd: tool-check
+	rm -rf $(BUILD_DIR)/coverage-dd
+	mkdir -p $(BUILD_DIR)/coverage-dd
+	for name in $(COVERAGE_DD_SKIP); do \
+	  grep -q "^$$name " $(DD_TEST_LIST) || { echo "$$name is not in $(DD_TEST_LIST)" >&2; exit 1; }; \
+	done
+	awk -v skip='$(COVERAGE_DD_SKIP)' 'BEGIN { count = split(skip, names); \
+	  for (n = 1; n <= count; n++) left[names[n]] = 1 } !($$1 in left)' \
+	  $(DD_TEST_LIST) > $(BUILD_DIR)/coverage-dd/tests.list
+	status=0; \
+	$(PYTHON) dv/scripts/run_tests.py --tests $(BUILD_DIR)/coverage-dd/tests.list \
+	  --known $(DD_KNOWN_LIST) --out $(BUILD_DIR)/coverage-dd --jobs $(JOBS) \
+	  --timeout $(TEST_TIMEOUT) --top rsy_dd_tb \
+	  --compile '$(COVERAGE_COMPILE)' --run '$(COVERAGE_RUN)' \
+	  --random-init '$(COVERAGE_RANDOM_INIT)' \
+	  --files-large '$(call DD_TB_LISTS,large)' --files-small '$(call DD_TB_LISTS,small)' || status=1; \
+	verilator_coverage --write-info $(BUILD_DIR)/coverage-dd/merged.info \
+	  $(BUILD_DIR)/coverage-dd/*/coverage.dat || status=1; \
+	$(PYTHON) dv/scripts/coverage_summary.py $(BUILD_DIR)/coverage-dd/merged.info \
+	  --name "dedispersion engine" --under rtl/dd/ --target $(COVERAGE_TARGET) \
+	  $(if $(COVERAGE_DD_WAIVERS),--waivers $(COVERAGE_DD_WAIVERS)) --plan $(COVERAGE_DD_PLAN) \
+	  --figure $(BUILD_DIR)/coverage-dd/figure.txt \
+	  --data $(BUILD_DIR)/coverage-dd/*/coverage.dat || status=1; \
 	exit $$status
 
 formal: tool-check

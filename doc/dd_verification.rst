@@ -48,10 +48,15 @@ Testbench
      - ``dv/dd/checkers/``
      - Port and flow assertions on ``rsy_dd_top``, and one checker per unit
        on the interfaces of the specification
+   * - Cover module
+     - ``dv/dd/tb/rsy_dd_cover.sv``
+     - Cover points of the test plan, bound into ``rsy_dd_top`` (see Cover
+       points)
    * - Tests
      - ``dv/dd/tests/rsy_dd_tests.svh``, ``rsy_dd_error_tests.svh``,
        ``rsy_dd_long_tests.svh``, ``rsy_dd_reg_tests.svh``,
-       ``rsy_dd_ctl_tests.svh``, ``rsy_dd_random_tests.svh``
+       ``rsy_dd_ctl_tests.svh``, ``rsy_dd_random_tests.svh``,
+       ``rsy_dd_cover_tests.svh``
      - Functional and performance tests, error, abort and reset tests, the
        largest job, register, control and counter tests, the cycle timing
        of descriptor fetch, abort and BUSY, and a random job stream with
@@ -302,6 +307,12 @@ Jobs and controls
      - Monitor (row reads and output B), ``drain_watch`` in the memory at
        the record's first AW offer, ``stop_quiet`` also for the job's table
        reads
+   * - ABORT written after the running job's record AW was offered and
+       before its B (Controls)
+     - ``abort_record``
+     - The job keeps the status of the model, ABORT_DONE only after the
+       record's B with ENABLE clear, at least one of four rounds with the B
+       after P + 1, then a job exact after ENABLE
    * - A second ABORT write after an abort has completed, and while one
        still has reads and writes open (Controls)
      - ``abort_twice``
@@ -662,6 +673,278 @@ RTL. Each bench's README describes its stand-ins and tests.
 the two top-level checkers alone, first cleanly, when no assertion may fire,
 then with one planted fault per assertion, each of which must be reported by
 its own assertion.
+
+Cover points
+============
+
+Cover points are ``cover property`` statements (``c_`` names) and covergroup
+bins (``cg_`` names) in the cover module ``rsy_dd_cover``
+(``dv/dd/tb/rsy_dd_cover.sv``), which is bound into ``rsy_dd_top`` as
+``u_cover`` in every run. A covergroup row covers every bin below it. The
+points watch the ports where the event shows there, and otherwise the nets of
+the specification's internal interfaces (``job_*`` of Running job, ``regs_abort``,
+``job_halt_*`` and ``job_ev_abort_done``, ``fetch_tag_*``, ``fetch_stream_*``,
+``tree_slot_free``, ``tree_ring_read``, ``rtn_ring_grant``, the network output
+handshake, ``tree_wait_ring``, ``out_record_offer``, ``out_wbeat`` and
+``out_sat_inc``). Job fields are read in the cycle after ``job_start``.
+
+Some points need state that no net shows, and ``rsy_dd_cover`` keeps shadow
+counts for them:
+
+* the row, table and descriptor reads open (AR less RLAST per ID range), the
+  write bursts open, and the kind of each write burst, which is the completion
+  record when its AW handshake comes in or after the ``out_record_offer``
+  cycle, since B follows AW order on the one write ID,
+* a held descriptor, from the OKAY last beat of a descriptor read that is not
+  dropped by an abort in progress until ``job_start`` or ``regs_abort``,
+* the offset table entries as read, by address, from the table ARs and their
+  beats in order,
+* the ring slots in use (``fetch_tag_valid`` less ``tree_slot_free`` per ring,
+  cleared at ``job_start``), the ring of every row tag, and the kept output
+  pairs of the job.
+
+The counts carry assertions (``a_open_counts``, ``a_b_kind``,
+``a_ring_slots``), so a count that leaves its range fails the test instead of
+giving a false hit. A point is hit in a build when some run of that build hits
+it, and it must be hit in every build of its Builds column. A bin that exists
+in one build only (a lane beyond the small build's beat) is not required of
+the other.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 10 20
+
+   * - Cover point
+     - Event
+     - Builds
+     - Test
+   * - ``cg_pass.cp_s_k1``
+     - A valid job starts with k = 1, one bin per s from 0 to the build's
+       largest c less 1
+     - large small
+     - ``shapes``, ``levels``
+   * - ``cg_pass.cp_s_k2``
+     - As above with k = 2, s up to the largest c less 2
+     - large small
+     - ``shapes``, ``levels``
+   * - ``cg_pass.cp_s_k3``
+     - As above with k = 3
+     - large small
+     - ``shapes``, ``levels``
+   * - ``cg_pass.cp_s_k4``
+     - As above with k = 4, which only the large build has
+     - large
+     - ``shapes``, ``levels``
+   * - ``cg_pass.cp_width``
+     - A valid job starts with 16-bit and with 8-bit input, one bin each
+     - large small
+     - ``widths``
+   * - ``cg_pass.cp_shift``
+     - A valid job starts with shift n, one bin per shift from 0 to 15
+     - large small
+     - ``shifts``
+   * - ``c_saturated_beat``
+     - An output W beat holds a saturated sample (``out_sat_inc`` not 0)
+     - large small
+     - ``saturation``
+   * - ``c_in_pitch_64``
+     - A valid job starts with an ``IN_PITCH`` that is not a multiple of 512
+     - large small
+     - ``pitches``
+   * - ``c_out_pitch_64``
+     - A valid job starts with an ``OUT_PITCH`` that is not a multiple of 512
+     - large small
+     - ``pitches``
+   * - ``c_table_window_first``
+     - A table job completes OK with an entry of 0, so a window starts at
+       sample 0 of its row
+     - large small
+     - ``tables``
+   * - ``c_table_window_last``
+     - A table job completes OK with an entry whose window ends on the row's
+       last sample (``o(i) + T_out + 2^k - 1 = L``)
+     - large small
+     - ``tables``
+   * - ``c_seam_smallest_tout``
+     - In a job with T_out = S, the first kept output pair of super-group 1
+       or later leaves the network
+     - large small
+     - ``super_groups``, ``channels``
+   * - ``cg_row_start.cp_wide``
+     - A row stream of 16-bit input starts at sample position p of its beat
+       (``fetch_stream_lane``), one bin per p from 0 to S - 1
+     - large small
+     - ``lanes``
+   * - ``cg_row_start.cp_narrow``
+     - As above for 8-bit input, p from 0 to 2S - 1
+     - large small
+     - ``lanes``
+   * - ``cg_status.cp_status``
+     - A completion record is offered with status OK, INVALID, RANGE,
+       READ_ERROR, WRITE_ERROR or ABORTED, one bin each
+     - large small
+     - ``invalid_rules``, ``range_edges``, ``read_errors``,
+       ``write_errors``, ``abort_sweep``
+   * - ``cg_read_error``
+     - An R beat with SLVERR or DECERR, crossed with its read (row, table or
+       descriptor)
+     - large small
+     - ``read_errors``, ``desc_error_abort``
+   * - ``cg_write_error``
+     - A B response with SLVERR or DECERR, crossed with its burst (output
+       burst or completion record)
+     - large small
+     - ``write_errors``, ``range_write_error``, ``ring_halts``
+   * - ``c_halt_desc``
+     - ``job_halt_desc`` rises
+     - large small
+     - ``ring_halts``, ``desc_error_abort``
+   * - ``c_halt_completion``
+     - ``job_halt_completion`` rises
+     - large small
+     - ``ring_halts``, ``halt_clear``
+   * - ``c_abort_quiet``
+     - ``regs_abort`` with no job running, no descriptor read open and none
+       held
+     - large small
+     - ``abort_twice``
+   * - ``c_abort_fetch``
+     - ``regs_abort`` with a descriptor read open and no job running
+     - large small
+     - ``abort_sweep``, ``desc_error_abort``
+   * - ``c_abort_held``
+     - ``regs_abort`` with a descriptor held
+     - large small
+     - ``abort_twice``, ``abort_sweep``
+   * - ``c_abort_reading``
+     - ``regs_abort`` with the job running and not stopped, its record not
+       offered, row reads open and no output write open
+     - large small
+     - ``abort_sweep``
+   * - ``c_abort_writing``
+     - As above, with row reads and output writes open
+     - large small
+     - ``abort_sweep``
+   * - ``c_abort_draining``
+     - As above, with output writes open and no row or table read
+     - large small
+     - ``abort_sweep``
+   * - ``c_abort_table``
+     - As above, with a table read open
+     - large small
+     - ``abort_sweep``, ``abort_dropped_reads``
+   * - ``c_abort_record``
+     - ``regs_abort`` while the running job's record has been offered and
+       its B has not come
+     - large small
+     - ``abort_record``
+   * - ``c_reset_in_traffic``
+     - ``rst_n`` falls with a read or a write open
+     - large small
+     - ``reset_traffic``
+   * - ``c_obuf_full_w_held``
+     - The output buffer does not take the network's output
+       (``tree_out_valid`` high, ``out_tree_ready`` low) while a W beat waits
+       for ``axi_wready``
+     - large small
+     - ``shapes`` and most others
+   * - ``c_ring_full_wait``
+     - A row burst is given to a ring whose eight slots were all in use at
+       some cycle since that ring's previous burst of the job
+     - large small
+     - ``throughput_wide`` and most others
+   * - ``c_ring_run_stall``
+     - The network waits on a row reader (``tree_wait_ring``) in the cycle in
+       which a read of ring r is refused, or the next, while the R beats of
+       the cycles before have all gone to ring r, at least one whole burst
+       of them (8 beats large, 16 small)
+     - large small
+     - ``random`` (large), ``throughput_table_behind`` (small)
+   * - ``c_window_4k``
+     - A row burst that is not the first of its stream starts on a 4 KB
+       boundary, so the row's window crosses it
+     - large small
+     - ``pitches``
+
+Some points are approximations of the event named in the requirements:
+
+* ``c_obuf_full_w_held`` takes ``out_tree_ready`` low as a full output
+  buffer. No net shows the buffer's level.
+* ``c_ring_full_wait`` takes a ring's next burst after a full ring as proof
+  that its generator waited. The generator's own request is not on a net.
+* ``c_table_window_first`` and ``c_table_window_last`` look the entries up in
+  the table as last read at each address, so a table rewritten at the same
+  address by a later job between the reads and the record would be judged on
+  the new entries.
+* ``c_ring_run_stall`` is hit in one test per build, and by the seeds of
+  those runs rather than by a test written for it.
+
+Coverage
+========
+
+``make coverage`` runs ``coverage-top`` for Rousay-HSU (see the Rousay-HSU
+test plan) and then ``coverage-dd`` for the engine, and prints the figure line
+of each. ``coverage-dd`` compiles ``rsy_dd_tb`` in both builds in Verilator
+with line, branch and user coverage, without C++ optimization for the compile
+time (``COVERAGE_COMPILE``), runs ``dv/dd/tests/tests.list`` less the tests
+named in ``COVERAGE_DD_SKIP``, merges the data of every run and reports lines
+and branches of every file under ``rtl/dd/`` and every cover point of the table
+above with its hits in each build and the tests that hit it. The Rousay-HSU
+figure covers ``rtl/`` outside ``rtl/dd/`` and ``rtl/macros/``, so the shared
+files of ``rtl/common/`` count in that figure only.
+
+``coverage-dd`` fails when a run fails that is not in the known-failures list,
+when a build does not compile, when lines or branches under ``rtl/dd/`` are
+under 90%, when a cover point of the table is missing from the data or has no
+hit in a listed build, or when ``rsy_dd_cover`` has a point that the table
+does not list. A missing data file, a line of a data file that cannot be
+parsed, a waiver of a line that is hit and a skipped test that the list does
+not hold also fail it. No line is waived (``COVERAGE_DD_WAIVERS`` is empty),
+so the figures below count every line and branch. The data of each run stays
+in ``build/coverage-dd/<test>_<build>_<seed>/coverage.dat``.
+
+``largest_job`` is left out of the coverage run (``COVERAGE_DD_SKIP``) and is
+run by ``make test-dd`` as before. Its one job of the build's largest L runs
+for millions of cycles, and the unoptimized coverage build had not finished
+either build's run after 265 seconds, against 1 to 20 seconds for most
+tests. The list without it reaches every line of ``rtl/dd/`` and every cover
+point in both builds.
+
+One branch is not hit. In ``rtl/dd/out/rsy_dd_out_sched.v`` the last
+``else`` of the AW valid flags (no start, no record, no free cycle and
+``axi_awvalid`` low) cannot be taken, because a held burst whose AW is not
+offered is one that ``job_stop`` drops, which makes the cycle free. This was
+found by reading the RTL, and the branch is counted as missed.
+
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Target
+     - Result
+   * - Lines under ``rtl/dd/``
+     - 90%
+     - 100.0% (1438 of 1438)
+   * - Branches under ``rtl/dd/``
+     - 90%
+     - 99.8% (607 of 608)
+   * - Cover points hit in every listed build
+     - every point
+     - every point of the table in every listed build
+
+These figures are from ``make coverage-dd BUILD_DIR=build JOBS=2
+COVERAGE_JOBS=2``, run in a copy of the tree with the cover module and the
+test plan's cover table but before ``abort_record`` was added and before
+``largest_job`` was left out, whose two runs were stopped by hand after 265
+seconds. The other 149 runs passed. The cover points were counted from the
+same data with the summary script's reader. Compiling the two builds at once,
+with 2 compile threads each, took 126 seconds of wall time, and the 149 runs
+took 1,117 seconds between them on 2 jobs, on the shared machine with other
+work running. The longest runs were ``tail_wrap`` (253 seconds large) and
+``levels`` (51 seconds large).
 
 What is not tested
 ==================

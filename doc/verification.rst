@@ -641,15 +641,17 @@ can be hit or missed for another reason:
 Reading the results
 ===================
 
-``make coverage`` compiles both builds in Verilator with line, branch and user
-coverage, runs every line of the three test lists, merges the data and prints
-three parts:
+``make coverage`` runs ``coverage-top`` for Rousay-HSU and then
+``coverage-dd`` for the dedispersion engine, which its own test plan
+describes, and ends with the figure line of each. ``coverage-top`` compiles
+both builds in Verilator with line, branch and user coverage, runs every line
+of the three test lists, merges the data and prints three parts:
 
 * the result of every run, as in ``make test``,
-* lines and branches of every file under ``rtl/`` (the SRAM macro models in
-  ``rtl/macros/`` are excluded because they are behavioural stand-ins for the
-  PDK macros), and the totals against the target of 90% of lines and of
-  branches,
+* lines and branches of every file under ``rtl/`` but ``rtl/dd/`` (the SRAM
+  macro models in ``rtl/macros/`` are excluded because they are behavioural
+  stand-ins for the PDK macros), and the totals against the target of 90% of
+  lines and of branches,
 * every cover point with its hit count in each build, ``-`` where the build
   does not have it, and the tests that hit it, or ``ZERO`` and the build where
   a listed build has no hit.

@@ -8,6 +8,23 @@ import sys
 BUILDS = ("large", "small")
 
 
+def read_waivers(path):
+    """Lines of rtl/ left out of the figures: 'file:line reason', each with its reason."""
+    waivers = {}
+    with open(path) as handle:
+        for number, raw in enumerate(handle, 1):
+            text = raw.strip()
+            if not text or text.startswith("#"):
+                continue
+            match = re.fullmatch(r"(\S+):(\d+)\s+(\S.*)", text)
+            if not match:
+                sys.exit(f"{path}:{number}: expected 'file:line reason': {text}")
+            waivers[(match.group(1), match.group(2))] = match.group(3)
+    if not waivers:
+        sys.exit(f"{path}: no waivers, so the file should not be named")
+    return waivers
+
+
 def read_info(path, under, exclude):
     lines = collections.defaultdict(dict)
     branches = collections.defaultdict(dict)
@@ -40,11 +57,37 @@ def ratio(table):
     return hit, total
 
 
+def apply_waivers(lines, branches, waivers):
+    """Drop waived lines and their branches. A waiver on a line that is hit or has no
+    coverage point is stale and fails the report."""
+    ok = True
+    print("waived:")
+    for (path, line), reason in sorted(waivers.items()):
+        points = [count for key, count in branches.get(path, {}).items() if key[0] == line]
+        if line in lines.get(path, {}):
+            points.append(lines[path][line])
+        if not points:
+            print(f"  {path}:{line} has no coverage point, so the waiver is stale")
+            ok = False
+        elif all(points):
+            print(f"  {path}:{line} is hit, so the waiver is stale")
+            ok = False
+        else:
+            print(f"  {path}:{line} {reason}")
+        lines.get(path, {}).pop(line, None)
+        for key in [key for key in branches.get(path, {}) if key[0] == line]:
+            del branches[path][key]
+    return ok
+
+
 def line_branch_report(args):
     lines, branches = read_info(args.info, args.under, args.exclude)
     if not lines:
         print(f"no coverage records under {args.under} in {args.info}")
-        return False
+        return False, ""
+    waivers_ok = True
+    if args.waivers:
+        waivers_ok = apply_waivers(lines, branches, read_waivers(args.waivers))
 
     print(f"{'file':48} {'lines':>14} {'branches':>14}")
     for path in sorted(lines):
@@ -57,10 +100,11 @@ def line_branch_report(args):
     line_share = 100.0 * line_hit / line_total if line_total else 0.0
     branch_share = 100.0 * branch_hit / branch_total if branch_total else 0.0
     met = line_share >= args.target and branch_share >= args.target
-    print(f"coverage of {args.under}: lines {line_share:.1f}% ({line_hit}/{line_total}), "
-          f"branches {branch_share:.1f}% ({branch_hit}/{branch_total}), "
+    figure = (f"lines {line_share:.1f}% ({line_hit}/{line_total}), "
+              f"branches {branch_share:.1f}% ({branch_hit}/{branch_total})")
+    print(f"coverage of {args.under}: {figure}, "
           f"target {args.target:.0f}% {'met' if met else 'not met'}")
-    return met
+    return met and waivers_ok, figure
 
 
 def read_plan(path):
@@ -165,6 +209,8 @@ def cover_report(args):
 
     print(f"\n{'cover point':52} {'large':>9} {'small':>9}  tests")
     matched = set()
+    missed_keys = set()
+    missing = []
     zero = []
     for name, builds in plan:
         keys = sorted({key for build in BUILDS for key in counts[build]
@@ -172,7 +218,14 @@ def cover_report(args):
         if not keys:
             print(f"{name:52} {'-':>9} {'-':>9}  missing from the coverage data")
             zero.append(name)
+            missing.append(name)
             continue
+        # a bin may exist in one build only, but every listed build must have some of the row
+        absent = [build for build in builds if not any(key in counts[build] for key in keys)]
+        if absent:
+            print(f"{name:52} missing from the {' and '.join(absent)} build's coverage data")
+            zero.append(f"{name} ({' and '.join(absent)})")
+            missing.append(name)
         for key in keys:
             matched.add(key)
             cells = []
@@ -189,6 +242,7 @@ def cover_report(args):
             if missed:
                 note = f"ZERO in {' and '.join(missed)}"
                 zero.append(f"{key} ({' and '.join(missed)})")
+                missed_keys.add(key)
             print(f"{key:52} {cells[0]:>9} {cells[1]:>9}  {note}")
 
     unplanned = sorted({key for build in BUILDS for key in counts[build]} - matched)
@@ -199,22 +253,34 @@ def cover_report(args):
 
     print(f"cover points: {len(plan)} rows of the plan with {len(matched)} points, "
           f"{len(zero)} at zero or missing" + (": " + ", ".join(zero) if zero else ""))
-    return ok and not zero
+    figure = f"cover points {len(matched) - len(missed_keys)} of {len(matched) + len(missing)} hit " \
+             f"({len(plan)} rows of the plan)"
+    return ok and not zero, figure
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("info")
+    parser.add_argument("--name", default="rtl", help="block named in the figure line")
     parser.add_argument("--under", default="rtl/")
     parser.add_argument("--exclude", action="append", default=[])
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--plan", required=True, help="test plan with the cover point table")
     parser.add_argument("--data", nargs="+", required=True, help="coverage.dat of every run")
+    parser.add_argument("--waivers", default="", help="file of waived lines with their reasons")
+    parser.add_argument("--figure", default="", help="write the block's figure line here")
     args = parser.parse_args()
 
-    lines_met = line_branch_report(args)
-    points_met = cover_report(args)
-    if not (lines_met and points_met):
+    lines_met, line_figure = line_branch_report(args)
+    points_met, point_figure = cover_report(args)
+    met = lines_met and points_met
+    line = (f"{args.name} ({args.under}): {line_figure or 'no line figure'}, {point_figure}, "
+            f"target {args.target:.0f}% {'met' if met else 'not met'}")
+    print(line)
+    if args.figure:
+        with open(args.figure, "w") as handle:
+            handle.write(line + "\n")
+    if not met:
         sys.exit(1)
 
 
