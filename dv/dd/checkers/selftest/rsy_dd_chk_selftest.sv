@@ -59,6 +59,10 @@ module rsy_dd_chk_selftest #(
   logic [39:0] job_next_table_base;
   logic [3:0] job_next_c;
   logic job_ev_abort_done;
+  logic [2:0] job_status;
+  logic job_abort_done;
+  logic regs_abort;
+  logic out_write_error;
   logic fetch_desc_ack;
   logic fetch_tag_valid;
   logic [5:0] fetch_tag_id;
@@ -117,6 +121,8 @@ module rsy_dd_chk_selftest #(
     out_done = 0;
     job_start = 0;
     job_ev_abort_done = 0;
+    regs_abort = 0;
+    out_write_error = 0;
     axi_arvalid = 0;
     axi_arready = 0;
     axi_rvalid = 0;
@@ -340,6 +346,8 @@ module rsy_dd_chk_selftest #(
     end
     b_response();
     if (fault == 22) b_response();
+    out_write_error = 1;
+    job_status = (fault == 57) ? 3'd0 : 3'd4;
     step(2);
 
     // completion record
@@ -354,6 +362,7 @@ module rsy_dd_chk_selftest #(
     step(3);
 
     // second job, invalid
+    job_status = 3'd1;
     job_start = 1;
     job_desc_addr = 40'h1040;
     job_active = 1;
@@ -376,7 +385,25 @@ module rsy_dd_chk_selftest #(
     job_active = 0;
     job_invalid = 0;
     step(2);
+
+    // an abort, then a second one that clears ABORT_DONE before it is set again
+    regs_abort = 1;
+    step(2);
     job_ev_abort_done = 1;
+    step();
+    job_abort_done = (fault != 58);
+    step(3);
+    if (fault == 58) begin
+      job_abort_done = 1;
+      step();
+    end
+    regs_abort = 1;
+    step();
+    job_abort_done = (fault == 59);
+    step(2);
+    job_ev_abort_done = 1;
+    step();
+    job_abort_done = 1;
     step(4);
   endtask
 
@@ -400,6 +427,8 @@ module rsy_dd_chk_selftest #(
     job_next_table_base = '0;
     job_next_c = '0;
     rows_idle_force_low = 0;
+    job_status = '0;
+    job_abort_done = 0;
     apb_pwrite = 0;
     apb_paddr = '0;
     apb_pwdata = '0;

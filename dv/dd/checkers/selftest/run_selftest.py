@@ -65,6 +65,9 @@ EXPECTED = {
     54: "a_row_address",
     55: "a_out_address",
     56: "a_table_address",
+    57: "a_record_status",
+    58: "a_abort_done_rise",
+    59: "a_abort_done_cleared",
 }
 # faults that also trip a second assertion on the way
 ALSO = {18: ["a_tag_unused"], 21: ["a_beat_outstanding"]}
