@@ -129,6 +129,7 @@ module rsy_hbm
   int r_current;
   int b_current;
   longint unsigned r_stall_until = 0;
+  longint unsigned b_hold_until = 0;
   int unsigned spectrum_outstanding;
   int unsigned write_outstanding;
   bit [127:0] read_id_busy;
@@ -169,6 +170,10 @@ module rsy_hbm
 
   function automatic void stall_reads(int unsigned cycles);
     if (cycle + cycles > r_stall_until) r_stall_until = cycle + cycles;
+  endfunction
+
+  function automatic void hold_responses(int unsigned cycles);
+    if (cycle + cycles > b_hold_until) b_hold_until = cycle + cycles;
   endfunction
 
   function automatic void clear_log();
@@ -240,6 +245,7 @@ module rsy_hbm
     aw_waiting = 0;
     w_waiting = 0;
     r_stall_until = 0;
+    b_hold_until = 0;
   endfunction
 
   initial begin
@@ -662,7 +668,7 @@ module rsy_hbm
       end
       if (b_current < 0) begin
         int index;
-        index = pick_response();
+        index = (cycle >= b_hold_until) ? pick_response() : -1;
         if (index >= 0) begin
           b_current = index;
           axi_bvalid <= 1;
