@@ -424,6 +424,484 @@ task automatic test_tail_back();
            build_name, targets.size(), desc_free, start_free, withdrawn, ran);
   require(ran > 0 && withdrawn > 0, "the sweep did not cross B's start");
 endtask
+
+// stopped jobs at the ports
+
+localparam int unsigned DRAIN_READ = 0;
+localparam int unsigned DRAIN_WRITE = 1;
+localparam int unsigned DRAIN_ABORT = 2;
+localparam int unsigned DRAIN_TABLE = 3;
+localparam int unsigned DRAIN_KINDS = 4;
+localparam int unsigned DRAIN_HOLD_AW = 0;
+localparam int unsigned DRAIN_HOLD_B = 1;
+localparam int unsigned DRAIN_HOLD_SLOW = 2;
+localparam int unsigned DRAIN_LIMIT = (RSY_DD_R == 16) ? 32 : 64;
+localparam int unsigned DRAIN_QUIET = 64;
+localparam int unsigned DRAIN_NEAR = 8;
+localparam bit [15:0] DRAIN_FILL = 16'h5aa5;
+
+typedef struct {
+  int unsigned kind;
+  int unsigned hold;
+  int unsigned variant;
+  int unsigned stall;
+  int unsigned when;
+  int unsigned latency;
+  bit [1:0] resp;
+  int error_beat;
+  bit short_job;
+  int unsigned aw_percent;
+} drain_setup_t;
+
+typedef struct {
+  bit waiting;
+  bit late;
+  bit output_first;
+  bit whole;
+  bit near;
+  longint unsigned x_offset;
+} drain_result_t;
+
+string drain_names[DRAIN_KINDS] = '{"read error", "write error", "abort", "table error"};
+
+// what the ports show of the stopped job, up to its record's first offer
+rsy_dd_tb_pkg::rsy_dd_job drain_job = null;
+longint unsigned drain_x;
+longint unsigned drain_event;
+bit drain_from_table;
+longint unsigned drain_last_r;
+longint unsigned drain_last_b;
+longint unsigned drain_record;
+longint unsigned drain_aw_firsts[$];
+longint unsigned drain_ar_firsts[$];
+bit drain_blocked;
+longint unsigned drain_hold_from;
+longint unsigned drain_hold_to;
+bit drain_waiting;
+bit drain_aw_wait_q = 0;
+bit drain_ar_wait_q = 0;
+longint unsigned drain_table_open[$];
+bit drain_write_record[$];
+
+function automatic void drain_begin(rsy_dd_job job);
+  drain_job = job;
+  drain_x = 0;
+  drain_event = 0;
+  drain_from_table = 0;
+  drain_last_r = 0;
+  drain_last_b = 0;
+  drain_record = 0;
+  drain_aw_firsts.delete();
+  drain_ar_firsts.delete();
+  drain_blocked = 0;
+  drain_hold_from = 0;
+  drain_hold_to = 0;
+  drain_waiting = 0;
+  drain_table_open.delete();
+  drain_write_record.delete();
+endfunction
+
+function automatic void drain_stop(longint unsigned cycle, int unsigned after, bit on_table);
+  if (drain_x != 0 && drain_x <= cycle + after) return;
+  drain_x = cycle + after;
+  drain_event = cycle;
+  drain_from_table = on_table;
+endfunction
+
+always @(posedge clk) begin
+  automatic bit table_beat = 0;
+  automatic bit record_b = 0;
+  if (in_reset || drain_job == null) begin
+    drain_aw_wait_q = 0;
+    drain_ar_wait_q = 0;
+    drain_table_open.delete();
+    drain_write_record.delete();
+  end else if (drain_record == 0) begin
+    // table beats return in AR order, and write responses in AW order
+    if (axi_rvalid === 1'b1 && axi_rready === 1'b1 && axi_rid == RSY_DD_TABLE_ID
+        && drain_table_open.size() > 0) begin
+      table_beat = drain_job.holds_table_read(drain_table_open[0], 1);
+      if (axi_rlast === 1'b1) void'(drain_table_open.pop_front());
+    end
+    if (axi_arvalid === 1'b1 && axi_arready === 1'b1 && axi_arid == RSY_DD_TABLE_ID)
+      drain_table_open.push_back(axi_araddr);
+    if (axi_bvalid === 1'b1 && axi_bready === 1'b1 && drain_write_record.size() > 0)
+      record_b = drain_write_record.pop_front();
+    if (axi_awvalid === 1'b1 && axi_awready === 1'b1)
+      drain_write_record.push_back(axi_awaddr == drain_job.slot);
+
+    // first offers
+    if (axi_arvalid === 1'b1 && !drain_ar_wait_q && (axi_arid < RSY_DD_RD_TAGS
+        || axi_arid == RSY_DD_TABLE_ID && drain_job.holds_table_read(axi_araddr, axi_arlen + 1)))
+      drain_ar_firsts.push_back(cycles);
+    if (axi_awvalid === 1'b1 && !drain_aw_wait_q) begin
+      if (axi_awaddr == drain_job.slot) drain_record = cycles;
+      else drain_aw_firsts.push_back(cycles);
+    end
+
+    // last beat and B of the job, and its stop events
+    if (axi_rvalid === 1'b1 && axi_rready === 1'b1 && (axi_rid < RSY_DD_RD_TAGS || table_beat)) begin
+      drain_last_r = cycles;
+      if (axi_rresp != RSY_DD_RESP_OKAY) drain_stop(cycles, 3, table_beat);
+    end
+    if (axi_bvalid === 1'b1 && axi_bready === 1'b1 && !record_b) begin
+      drain_last_b = cycles;
+      if (axi_bresp != RSY_DD_RESP_OKAY) drain_stop(cycles, 2, 0);
+    end
+    if (host_if.psel === 1'b1 && host_if.penable === 1'b1 && host_if.pready === 1'b1
+        && host_if.pwrite === 1'b1 && host_if.paddr[15:2] == RSY_DD_REG_CTRL[15:2]
+        && host_if.pwdata[RSY_DD_CTRL_ABORT])
+      drain_stop(cycles, 3, 0);
+
+    // output held back in the cycle before the stop
+    if (drain_x != 0 && cycles + 1 == drain_x) begin
+      drain_blocked = axi_awvalid === 1'b1 && axi_awready !== 1'b1 && axi_awaddr != drain_job.slot
+          || u_hbm.write_outstanding >= RSY_DD_WR_OUTSTANDING;
+      drain_waiting = drain_blocked || drain_hold_from != 0 && drain_hold_from < drain_x
+          && (drain_hold_to == 0 || drain_hold_to + DRAIN_QUIET > drain_x);
+    end
+  end
+  drain_aw_wait_q = axi_awvalid === 1'b1 && axi_awready !== 1'b1;
+  drain_ar_wait_q = axi_arvalid === 1'b1 && axi_arready !== 1'b1;
+end
+
+// The stop watch of the error tests expects the record in exactly the rule's cycle, which a job
+// with output queued at its stop may pass by up to the drain bound. Here that watch is switched
+// off for such a job once it has checked the AW at X, and the test checks the record itself.
+always @(negedge clk) begin
+  if (drain_job != null && drain_waiting && stop_known && stop_owner == drain_job
+      && drain_x != 0 && cycles > drain_x)
+    stop_known = 0;
+end
+
+// the failing job of a round, with many output rows of one or two beats
+function automatic rsy_dd_job drain_failing(drain_setup_t setup);
+  int unsigned c = setup.short_job ? C_MIN + 3 : (RSY_DD_R == 16) ? 10 : 9;
+  int unsigned tout = (setup.variant % 2 == 0) ? BEAT_SAMPLES : 2 * BEAT_SAMPLES;
+  int unsigned k = (setup.variant % 3 == 2) ? LOG2R - 1 : LOG2R;
+  string name = $sformatf("%0s, %0s job, hold %0d, stall %0d, when %0d",
+                          drain_names[setup.kind], setup.short_job ? "short" : "long",
+                          setup.hold, setup.stall, setup.when);
+  rsy_dd_desc_t desc;
+  rsy_dd_job job;
+  if (setup.short_job) tout = BEAT_SAMPLES;
+  if (setup.kind == DRAIN_TABLE) begin
+    int unsigned room = 8;
+    int unsigned rows[][];
+    int unsigned entries[];
+    c = C_MAX;
+    tout = BEAT_SAMPLES;
+    desc = shape(c, 0, k, tout, setup.variant % 2, k);
+    desc.len += room;
+    desc.in_pitch = (longint'(desc.len) * (desc.narrow ? 1 : 2) + 63) / 64 * 64;
+    desc.use_table = 1;
+    // odd variants start the table 64 bytes before a block's end, so it takes one more burst
+    if (setup.variant % 2 == 1)
+      desc.table_base = host.allocate(2 * (64'd1 << c) + RSY_DD_BLOCK_BYTES, RSY_DD_BLOCK_BYTES,
+                                      RSY_DD_BLOCK_BYTES - 64);
+    entries = new[1 << c];
+    foreach (entries[r]) entries[r] = rnd.range(0, room);
+    random_rows(1 << c, desc.len, 0, desc.narrow ? 255 : 65535, rows);
+    job = place(name, desc, rows, entries);
+  end else begin
+    desc = shape(c, 0, k, tout, setup.variant % 2, k);
+    job = random_job(name, desc);
+  end
+  case (setup.kind)
+    DRAIN_WRITE: job.allowed_status = 1 << RSY_DD_ST_WRITE_ERROR;
+    DRAIN_ABORT: job.allowed_status = 1 << RSY_DD_ST_ABORTED;
+    default: job.allowed_status = 1 << RSY_DD_ST_READ_ERROR;
+  endcase
+  return job;
+endfunction
+
+// the stop event, timed from the first output AW offer
+task automatic drain_trigger(drain_setup_t setup, rsy_dd_job job);
+  longint unsigned p;
+  case (setup.kind)
+    DRAIN_READ:
+      u_hbm.inject_read_error(1, setup.resp, setup.error_beat, 0, RSY_DD_RD_TAGS - 1,
+                              job.desc.in_base, job.desc.in_base + input_bytes(job.desc));
+    DRAIN_WRITE:
+      u_hbm.inject_write_error(1, setup.resp, job.desc.out_base,
+                               job.desc.out_base + output_bytes(job.desc));
+    DRAIN_ABORT: begin
+      abort_now(p);
+      host.enable(1);
+    end
+    default: ;
+  endcase
+endtask
+
+// checks of the stopped job against the rule, from what the port watch saw
+task automatic drain_check(rsy_dd_job job, output drain_result_t result);
+  rsy_dd_burst_t bursts[$];
+  longint unsigned low = 0;
+  longint unsigned ar_limit;
+  int unsigned beats = 0;
+  int unsigned late_aw = 0;
+  int unsigned late_ar = 0;
+  bit exact;
+
+  result.waiting = drain_waiting;
+  result.late = 0;
+  result.output_first = drain_aw_firsts.size() > 0 && drain_aw_firsts[0] < drain_event;
+  result.whole = 0;
+  result.near = 0;
+  result.x_offset = (drain_aw_firsts.size() > 0 && drain_x > drain_aw_firsts[0])
+      ? drain_x - drain_aw_firsts[0] : 0;
+  if (drain_x == 0) begin
+    fail($sformatf("%0s: no stop event seen at the ports", job.name));
+    return;
+  end
+  if (drain_record == 0) begin
+    fail($sformatf("%0s: no completion AW seen", job.name));
+    return;
+  end
+
+  // nothing new from the stop on
+  ar_limit = drain_x - drain_from_table;
+  foreach (drain_aw_firsts[i])
+  if (drain_aw_firsts[i] >= drain_x && late_aw++ == 0)
+    fail($sformatf("%0s: output AW first offered in X + %0d", job.name,
+                   drain_aw_firsts[i] - drain_x));
+  foreach (drain_ar_firsts[i])
+  if (drain_ar_firsts[i] > ar_limit && late_ar++ == 0)
+    fail($sformatf("%0s: row or table AR first offered in X + %0d after a %0s stop", job.name,
+                   int'(drain_ar_firsts[i] - drain_x), drain_from_table ? "table" : "port"));
+
+  // every AW offered was taken and written whole
+  foreach (job.out_bursts[i]) beats += job.out_bursts[i].beats;
+  require(job.out_bursts.size() == drain_aw_firsts.size(), $sformatf(
+          "%0s: %0d output AWs offered, %0d taken", job.name, drain_aw_firsts.size(),
+          job.out_bursts.size()));
+  require(job.out_beats == beats, $sformatf("%0s: %0d W beats for %0d output AW beats", job.name,
+                                            job.out_beats, beats));
+
+  // the record from the latest of X + 1, Er + 4 and Eb + 2
+  for (int unsigned q = 0; q < job.model.groups_run(); q++) job.model.write_bursts(q, bursts);
+  result.whole = drain_aw_firsts.size() >= bursts.size();
+  if (!result.whole) low = drain_x + 1;
+  if (drain_last_r != 0 && drain_last_r + 4 > low) low = drain_last_r + 4;
+  if (drain_last_b != 0 && drain_last_b + 2 > low) low = drain_last_b + 2;
+  exact = !drain_waiting || result.whole;
+  result.near = drain_waiting && !result.whole && low <= drain_x + DRAIN_NEAR;
+  result.late = drain_record > low;
+  require(drain_record >= low && drain_record <= low + DRAIN_LIMIT, $sformatf(
+          "%0s: record AW first offered %0d cycles after the rule's cycle %0d (X %0d, Er %0d, Eb %0d), bound %0d",
+          job.name, int'(drain_record) - int'(low), low, drain_x, drain_last_r, drain_last_b,
+          DRAIN_LIMIT));
+  if (exact)
+    require(drain_record == low, $sformatf(
+            "%0s: record AW first offered in rule + %0d with no output waiting at the stop",
+            job.name, int'(drain_record) - int'(low)));
+  if (host.verbose > 0)
+    $display("%0s: event %0d, X %0d, Er %0d, Eb %0d, record at rule + %0d, %0s, %0d of %0d AWs",
+             job.name, drain_event, drain_x, drain_last_r, drain_last_b,
+             int'(drain_record) - int'(low), drain_waiting ? "waiting" : "clear",
+             drain_aw_firsts.size(), bursts.size());
+endtask
+
+// One run from reset: the failing job and a next job posted behind it. From the failing job's
+// first output AW offer, AWREADY is held low or the B responses are held back for stall cycles,
+// and the stop event is started when cycles later. A table error is armed on burst when of the
+// job's table before the job is posted.
+task automatic drain_round(drain_setup_t setup, output drain_result_t result);
+  rsy_dd_job failing;
+  rsy_dd_job next;
+  bit released = 0;
+  bit triggered = 0;
+
+  restart_block(4);
+  u_hbm.set_latency(setup.latency, setup.latency);
+  u_hbm.set_r_stalls(0);
+  u_hbm.set_ready(100, (setup.hold == DRAIN_HOLD_AW && setup.stall > 0) ? 0
+                  : (setup.hold == DRAIN_HOLD_SLOW) ? setup.aw_percent : 100, 100);
+  u_hbm.set_b_latency(1);
+  host.setup_ring(3);
+  failing = drain_failing(setup);
+  next = race_next(setup.variant);
+  host.fill(failing.desc.out_base, output_bytes(failing.desc), {DRAIN_FILL, DRAIN_FILL});
+  host.fill(next.desc.out_base, output_bytes(next.desc), {DRAIN_FILL, DRAIN_FILL});
+  if (setup.kind == DRAIN_READ && setup.short_job) begin
+    rsy_dd_burst_t bursts[$];
+    for (int unsigned q = 0; q < failing.model.groups(); q++) failing.model.read_bursts(q, bursts);
+    u_hbm.inject_read_error(bursts.size(), setup.resp, bursts[0].beats - 1, 0,
+                            RSY_DD_RD_TAGS - 1, failing.desc.in_base,
+                            failing.desc.in_base + input_bytes(failing.desc));
+  end
+  if (setup.kind == DRAIN_TABLE)
+    u_hbm.inject_read_error(setup.when, setup.resp, setup.error_beat, RSY_DD_TABLE_ID,
+                            RSY_DD_TABLE_ID, failing.desc.table_base,
+                            failing.desc.table_base + failing.table_bytes());
+  drain_begin(failing);
+  host.post_descriptor(failing, 0);
+  host.post_descriptor(next, 0);
+  host.ring_doorbell();
+
+  fork
+    begin
+      longint unsigned limit = cycles + 40000;
+      while (drain_aw_firsts.size() == 0 && cycles < limit) @(negedge clk);
+      if (setup.stall > 0) drain_hold_from = cycles;
+      if (setup.hold == DRAIN_HOLD_B) u_hbm.hold_responses(setup.stall);
+      fork
+        begin
+          if (setup.kind != DRAIN_TABLE && !(setup.kind == DRAIN_READ && setup.short_job)) begin
+            repeat (setup.when) @(negedge clk);
+            drain_trigger(setup, failing);
+          end
+          triggered = 1;
+        end
+      join_none
+      // the hold ends early once the record is offered, which only a slow AW channel allows
+      for (int unsigned n = 0; n < setup.stall && drain_record == 0; n++) @(negedge clk);
+      u_hbm.set_ready(100, 100, 100);
+      drain_hold_to = cycles;
+      released = 1;
+    end
+  join_none
+
+  host.enable(1);
+  host.wait_completion(failing);
+  while (!released || !triggered) @(posedge clk);
+  host.wait_completion(next);
+  host.final_checks();
+  drain_check(failing, result);
+  drain_job = null;
+  void'(check_stopped_output(failing, DRAIN_FILL));
+  require(next.status == RSY_DD_ST_OK, $sformatf("next job after %0s: status %0d", failing.name,
+                                                 next.status));
+endtask
+
+// a sweep of stalls and event times for each kind, with counts of the rounds that had output
+// waiting at the stop and of those whose record came after the rule's cycle
+task automatic drain_sweep(drain_setup_t setups[$], string label);
+  int unsigned rounds[DRAIN_KINDS];
+  int unsigned waiting[DRAIN_KINDS];
+  int unsigned late[DRAIN_KINDS];
+  int unsigned early_output[DRAIN_KINDS];
+  int unsigned near[DRAIN_KINDS];
+  foreach (setups[n]) begin
+    drain_result_t result;
+    drain_round(setups[n], result);
+    near[setups[n].kind] += result.near;
+    rounds[setups[n].kind]++;
+    waiting[setups[n].kind] += result.waiting;
+    late[setups[n].kind] += result.late;
+    early_output[setups[n].kind] += result.output_first;
+  end
+  $display("%0s %0s: %0d rounds by cycle %0d", label, build_name, setups.size(), cycles);
+  for (int unsigned kind = 0; kind < DRAIN_KINDS; kind++)
+  if (rounds[kind] > 0) begin
+    $display("%0s %0s %0s: %0d rounds, %0d with output before the event, %0d waiting at the stop, %0d of them with the rule's cycle within 8 of X, %0d records after the rule's cycle",
+             label, build_name, drain_names[kind], rounds[kind], early_output[kind],
+             waiting[kind], near[kind], late[kind]);
+    require(waiting[kind] > 0 && early_output[kind] > 0, $sformatf(
+            "%0s: no round had output waiting at the stop or offered before the event",
+            drain_names[kind]));
+  end
+endtask
+
+task automatic test_stop_drain();
+  drain_setup_t setups[$];
+  int unsigned stalls[] = '{0, 4, 12, 24, 40, 64, 100, 160};
+  int unsigned whens[] = '{2, 30};
+  for (int unsigned kind = 0; kind < DRAIN_TABLE; kind++) begin
+    foreach (stalls[s])
+    foreach (whens[w]) begin
+      drain_setup_t setup;
+      setup.kind = kind;
+      setup.hold = DRAIN_HOLD_AW;
+      setup.variant = s + w;
+      setup.stall = stalls[s];
+      setup.when = whens[w] + ((kind == DRAIN_ABORT) ? s : 0);
+      setup.latency = 16;
+      setup.resp = (s % 2) ? DECERR : SLVERR;
+      setup.error_beat = 0;
+      setups.push_back(setup);
+    end
+    // the write limit reached with the B responses held
+    foreach (stalls[s])
+    if (stalls[s] >= 24) begin
+      drain_setup_t setup;
+      setup.kind = kind;
+      setup.hold = DRAIN_HOLD_B;
+      setup.variant = s;
+      setup.stall = 3 * stalls[s];
+      setup.when = (kind == DRAIN_WRITE) ? 1 : stalls[s];
+      setup.latency = 16;
+      setup.resp = SLVERR;
+      setup.error_beat = 0;
+      setups.push_back(setup);
+    end
+  end
+  drain_sweep(setups, "STOP_DRAIN");
+  drain_short_sweep();
+endtask
+
+// A short job whose reads have all returned while its output waits, so that X + 1 is the latest
+// term of the rule. A first round with a long hold finds the stop against the first output AW
+// offer, then the hold is released from 40 cycles before the stop to 8 after it.
+task automatic drain_short_sweep();
+  drain_setup_t setups[$];
+  int offsets[] = '{-40, -32, -24, -16, -12, -8, -6, -4, -3, -2, -1, 0, 2, 4, 8};
+  for (int unsigned kind = 0; kind < DRAIN_TABLE; kind++) begin
+    drain_setup_t setup;
+    drain_result_t result;
+    setup.kind = kind;
+    setup.hold = DRAIN_HOLD_AW;
+    setup.variant = 0;
+    setup.stall = 2000;
+    setup.when = (kind == DRAIN_WRITE) ? 1 : (kind == DRAIN_ABORT) ? 400 : 150;
+    setup.latency = 300;
+    setup.resp = SLVERR;
+    setup.error_beat = 0;
+    setup.short_job = 1;
+    if (kind != DRAIN_WRITE) begin
+      drain_round(setup, result);
+      require(result.x_offset > 40, $sformatf("%0s: stop %0d cycles after the first output AW",
+                                               drain_names[kind], result.x_offset));
+      if (result.x_offset <= 40) continue;
+    end
+    // a write error comes with the first B after the release
+    foreach (offsets[n]) begin
+      setup.variant = n;
+      setup.resp = (n % 2) ? DECERR : SLVERR;
+      if (kind == DRAIN_WRITE) setup.stall = 120 + 4 * n;
+      else setup.stall = int'(result.x_offset) + offsets[n];
+      setups.push_back(setup);
+    end
+  end
+  drain_sweep(setups, "STOP_DRAIN_SHORT");
+endtask
+
+task automatic test_stop_table();
+  drain_setup_t setups[$];
+  int unsigned stalls[] = '{0, 48, 0, 0};
+  int unsigned latencies[] = '{8, 40};
+  int unsigned blocks = (64'd2 << C_MAX) / RSY_DD_BLOCK_BYTES;
+  int unsigned bursts[] = '{2, blocks / 4 + 1, blocks / 2 + 1, blocks};
+  for (int unsigned variant = 0; variant < 2; variant++)
+  foreach (latencies[l])
+  foreach (stalls[s])
+  foreach (bursts[b]) begin
+    int unsigned burst = bursts[b] + ((b == bursts.size() - 1) ? variant : 0);
+    drain_setup_t setup;
+    setup.kind = DRAIN_TABLE;
+    // the last two stalls give an AW channel ready in 10 or 30 percent of cycles instead
+    setup.hold = (s < 2) ? DRAIN_HOLD_AW : DRAIN_HOLD_SLOW;
+    setup.aw_percent = (s == 2) ? 10 : 30;
+    setup.variant = variant;
+    setup.stall = (s < 2) ? stalls[s] : 100000;
+    setup.when = burst;
+    setup.latency = latencies[l];
+    setup.resp = (burst % 2) ? DECERR : SLVERR;
+    setup.error_beat = (s % 2) ? -1 : 0;
+    setups.push_back(setup);
+  end
+  drain_sweep(setups, "STOP_TABLE");
+endtask
 `endif
 
 task automatic run_timing_tests(input string name, output bit handled);
@@ -433,6 +911,8 @@ task automatic run_timing_tests(input string name, output bit handled);
     "start_race": test_start_race();
     "reg_sample": test_reg_sample();
     "tail_back": test_tail_back();
+    "stop_drain": test_stop_drain();
+    "stop_table": test_stop_table();
 `endif
     default: handled = 0;
   endcase
