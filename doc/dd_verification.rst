@@ -421,6 +421,29 @@ Errors
        two cycles after an ABORT or ENABLE-clearing write before ENABLE is
        set again, and with the engine quiet the interrupt bits, halt bits
        and counters against the records
+   * - A row read error, an output write error and an abort while output
+       bursts wait for their AW, with AWREADY held low from the job's first
+       output AW for up to 160 cycles or the B responses held back for 72
+       to 480 cycles, on long jobs, and on short jobs with the AW hold
+       released from 40 cycles before the stop to 8 after it (Stopping a
+       job)
+     - ``stop_drain``
+     - No output AW first offered in X or later and no row AR after X,
+       every output AW offered before X taken and given all its W beats,
+       the record AW from the latest of X + 1, the last R beat plus 4 and
+       the last output B plus 2 to 32 (large) or 64 (small) cycles after
+       it, the status, the stopped output against the model and the next
+       job exact. The record must come in exactly that cycle unless output
+       waited at the stop, which is taken as an output AW waiting or the
+       write limit reached in X - 1, or a hold in the 64 cycles before X.
+       For a job with output waiting the stop watch is switched off after
+       X, because it expects the exact cycle
+   * - SLVERR and DECERR on the second, a middle or the last table burst of
+       a job with the build's largest C, on one beat or every beat, with
+       AWREADY held low or ready in 10 or 30 percent of cycles (Stopping a
+       job)
+     - ``stop_table``
+     - The checks of ``stop_drain``, with no row or table AR after X - 1
 
 Descriptor rules
 ----------------
