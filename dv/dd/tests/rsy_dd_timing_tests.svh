@@ -664,7 +664,7 @@ task automatic drain_check(rsy_dd_job job, output drain_result_t result);
   foreach (drain_aw_firsts[i])
   if (drain_aw_firsts[i] >= drain_x && late_aw++ == 0)
     fail($sformatf("%0s: output AW first offered in X + %0d", job.name,
-                   drain_aw_firsts[i] - drain_x));
+                   int'(drain_aw_firsts[i] - drain_x)));
   foreach (drain_ar_firsts[i])
   if (drain_ar_firsts[i] > ar_limit && late_ar++ == 0)
     fail($sformatf("%0s: row or table AR first offered in X + %0d after a %0s stop", job.name,
