@@ -64,12 +64,16 @@ endfunction
 // the PREADY of an ABORT write (P + 3). No output AW is first offered from X on, no row or table
 // AR after X (after X - 1 for a table error), and the record AW is first offered in the latest of
 // X + 1, the last R beat of its reads + 4 and the B of its last output burst + 2, without X + 1
-// when every output burst was offered before X. An aborted job that was only held is fetched
-// again, which ends the rule for it.
+// when every output burst was offered before X. Output data waiting for its AW at the stop may
+// delay the record by up to STOP_DRAIN cycles, and the ports show such data only as an output AW
+// held or the write limit reached, so after either within STOP_DRAIN cycles before X the record
+// is checked against the bound instead of the exact cycle. An aborted job that was only held is
+// fetched again, which ends the rule for it.
 localparam int unsigned STOP_READ = 0;
 localparam int unsigned STOP_WRITE = 1;
 localparam int unsigned STOP_ABORT = 2;
 localparam int unsigned STOP_AFTER[3] = '{3, 2, 3};
+localparam int unsigned STOP_DRAIN = (RSY_DD_R == 16) ? 32 : 64;
 
 rsy_dd_tb_pkg::rsy_dd_job stop_owner = null;
 bit stop_known = 0;
@@ -98,6 +102,11 @@ int unsigned owner_aw_offers = 0;
 int unsigned owner_aw_before_stop = 0;
 longint unsigned stop_cycle_x;
 longint unsigned stop_records_checked = 0;
+longint unsigned stop_records_bounded = 0;
+
+// the last cycle an output AW was held or every write slot was taken, and the writes open
+longint unsigned owner_out_held = 0;
+int unsigned stop_writes_open = 0;
 
 function automatic void stop_at(int unsigned kind, longint unsigned cycle, bit from_table = 0);
   if (stop_known && stop_cycle_x <= cycle + STOP_AFTER[kind]) return;
@@ -125,6 +134,7 @@ always @(posedge clk) begin
     stop_aw_waiting = 0;
     stop_aw_records.delete();
     stop_table_addresses.delete();
+    stop_writes_open = 0;
   end else begin
     // table beats return in AR order, and write responses in AW order
     if (axi_rvalid === 1'b1 && axi_rready === 1'b1 && axi_rid == RSY_DD_TABLE_ID
@@ -154,7 +164,11 @@ always @(posedge clk) begin
         owner_last_b = 0;
         owner_aw_offers = 0;
         owner_aw_before_stop = 0;
+        owner_out_held = 0;
       end
+      if (axi_awvalid === 1'b1 && axi_awaddr != job.slot
+          && (axi_awready !== 1'b1 || stop_writes_open >= RSY_DD_WR_OUTSTANDING))
+        owner_out_held = cycles;
       if (axi_arvalid === 1'b1 && axi_arid < RSY_DD_RD_TAGS) owner_last_row_ar = cycles;
 
       // a refetch after an abort, or the record, ends the rule
@@ -186,7 +200,13 @@ always @(posedge clk) begin
           if (owner_last_r != 0 && owner_last_r + 4 > expected) expected = owner_last_r + 4;
           if (owner_last_b != 0 && owner_last_b + 2 > expected) expected = owner_last_b + 2;
           stop_records_checked++;
-          if (cycles != expected)
+          if (owner_out_held != 0 && owner_out_held + STOP_DRAIN >= stop_cycle_x) begin
+            stop_records_bounded++;
+            if (cycles < expected || cycles > expected + STOP_DRAIN)
+              fail($sformatf("%0s: record AW first offered in %0d, expected %0d to %0d with output held at the stop (stop %0d, last R beat %0d, last output B %0d)",
+                             job.name, cycles, expected, expected + STOP_DRAIN, stop_cycle_x,
+                             owner_last_r, owner_last_b));
+          end else if (cycles != expected)
             fail($sformatf("%0s: record AW first offered in %0d, expected %0d (stop %0d, last R beat %0d, last output B %0d, %0d of %0d output bursts before the stop)",
                            job.name, cycles, expected, stop_cycle_x, owner_last_r, owner_last_b,
                            owner_aw_before_stop, bursts.size()));
@@ -218,6 +238,9 @@ always @(posedge clk) begin
         stop_at(STOP_ABORT, cycles);
     end
 
+    if (axi_awvalid === 1'b1 && axi_awready === 1'b1) stop_writes_open++;
+    if (axi_bvalid === 1'b1 && axi_bready === 1'b1 && stop_writes_open > 0) stop_writes_open--;
+    if (stop_writes_open >= RSY_DD_WR_OUTSTANDING && job != null) owner_out_held = cycles;
     stop_ar_waiting = axi_arvalid === 1'b1 && axi_arready !== 1'b1;
     stop_aw_waiting = axi_awvalid === 1'b1 && axi_awready !== 1'b1;
   end
@@ -225,9 +248,9 @@ end
 
 final
   if (stop_counts[STOP_READ] + stop_counts[STOP_WRITE] + stop_counts[STOP_ABORT] > 0)
-    $display("stop rule: %0d read error, %0d write error and %0d abort stops checked, %0d records",
+    $display("stop rule: %0d read error, %0d write error and %0d abort stops checked, %0d records (%0d against the drain bound)",
              stop_counts[STOP_READ], stop_counts[STOP_WRITE], stop_counts[STOP_ABORT],
-             stop_records_checked);
+             stop_records_checked, stop_records_bounded);
 
 // address ranges that no read or write may touch
 longint unsigned untouchable_low[$];
