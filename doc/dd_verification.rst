@@ -942,6 +942,11 @@ found by reading the RTL, and the branch is counted as missed.
 Results
 -------
 
+The figures below are from ``make coverage BUILD_DIR=build JOBS=2
+COVERAGE_JOBS=2``, run in a copy of the tree at the commit that added the
+coverage run, over 155 runs of the engine's list (``largest_job`` left out).
+Every run passed. The same run gave Rousay-HSU's figures unchanged.
+
 .. list-table::
    :header-rows: 1
 
@@ -950,24 +955,22 @@ Results
      - Result
    * - Lines under ``rtl/dd/``
      - 90%
-     - 100.0% (1438 of 1438)
+     - 100.0% (1447 of 1447)
    * - Branches under ``rtl/dd/``
      - 90%
-     - 99.8% (607 of 608)
+     - 99.8% (613 of 614)
    * - Cover points hit in every listed build
      - every point
-     - every point of the table in every listed build
+     - 202 of 202 (32 rows)
 
-These figures are from ``make coverage-dd BUILD_DIR=build JOBS=2
-COVERAGE_JOBS=2``, run in a copy of the tree with the cover module and the
-test plan's cover table but before ``abort_record`` was added and before
-``largest_job`` was left out, whose two runs were stopped by hand after 265
-seconds. The other 149 runs passed. The cover points were counted from the
-same data with the summary script's reader. Compiling the two builds at once,
-with 2 compile threads each, took 126 seconds of wall time, and the 149 runs
-took 1,117 seconds between them on 2 jobs, on the shared machine with other
-work running. The longest runs were ``tail_wrap`` (253 seconds large) and
-``levels`` (51 seconds large).
+The run was timed on the shared 8-core machine with other work running (load
+about 9). The whole ``make coverage`` took 2,250 seconds (37.5 minutes), of
+which the engine's part took about 12 minutes: 117 seconds to compile the two
+builds at once with 2 compile threads each, then the 155 runs on 2 jobs, which
+took 1,174 seconds between them. The longest run was ``tail_wrap`` (246
+seconds, large build), and most took under 20 seconds. With the 8 jobs of CI
+the engine's part is expected to take 6 to 7 minutes, bounded by compile and
+``tail_wrap``. That is an estimate from these times, not a CI measurement.
 
 What is not tested
 ==================
