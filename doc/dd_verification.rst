@@ -943,9 +943,11 @@ Results
 -------
 
 The figures below are from ``make coverage BUILD_DIR=build JOBS=2
-COVERAGE_JOBS=2``, run in a copy of the tree at the commit that added the
-coverage run, over 155 runs of the engine's list (``largest_job`` left out).
-Every run passed. The same run gave Rousay-HSU's figures unchanged.
+COVERAGE_JOBS=2``, run in a copy of the tree taken just before the coverage
+run was committed, with the cover module and ``abort_record`` in it, over 155
+runs of the engine's list (``largest_job`` left out). Every run passed. The
+same run gave Rousay-HSU's figures unchanged. Tests and RTL changes committed
+after that copy are not in these figures.
 
 .. list-table::
    :header-rows: 1
