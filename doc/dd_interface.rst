@@ -650,7 +650,11 @@ From the stop cycle on, the job offers no new transfer of its own:
   unless output data of the job was waiting for its AW at the stop, which the
   output writer clears at one group of rows per cycle. A job that had offered
   every output burst before X does not wait for X+1, and its record follows
-  Er and Eb as for a job that completes normally.
+  Er and Eb as for a job that completes normally. Output data can wait inside
+  the engine before its AW is offered, so at the ports the record's cycle is
+  known exactly only for a job that offered every output burst before X and
+  had none of them held by AWREADY or by the outstanding write limit in the 32
+  (large) or 64 (small) cycles before X.
 
 A held descriptor whose first table burst, read before its start, returned
 an error response stops as its job starts. It reads no row burst, writes no

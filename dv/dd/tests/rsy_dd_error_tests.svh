@@ -65,10 +65,10 @@ endfunction
 // AR after X (after X - 1 for a table error), and the record AW is first offered in the latest of
 // X + 1, the last R beat of its reads + 4 and the B of its last output burst + 2, without X + 1
 // when every output burst was offered before X. Output data waiting for its AW at the stop may
-// delay the record by up to STOP_DRAIN cycles, and the ports show such data only as an output AW
-// held or the write limit reached, so after either within STOP_DRAIN cycles before X the record
-// is checked against the bound instead of the exact cycle. An aborted job that was only held is
-// fetched again, which ends the rule for it.
+// delay the record by up to STOP_DRAIN cycles, and such data need not show at the ports, so the
+// exact cycle is checked only for a job that offered every output burst before X with no output
+// AW held or write limit reached in the STOP_DRAIN cycles before it, and the bound otherwise. An
+// aborted job that was only held is fetched again, which ends the rule for it.
 localparam int unsigned STOP_READ = 0;
 localparam int unsigned STOP_WRITE = 1;
 localparam int unsigned STOP_ABORT = 2;
@@ -200,10 +200,11 @@ always @(posedge clk) begin
           if (owner_last_r != 0 && owner_last_r + 4 > expected) expected = owner_last_r + 4;
           if (owner_last_b != 0 && owner_last_b + 2 > expected) expected = owner_last_b + 2;
           stop_records_checked++;
-          if (owner_out_held != 0 && owner_out_held + STOP_DRAIN >= stop_cycle_x) begin
+          if (owner_aw_before_stop < bursts.size()
+              || owner_out_held != 0 && owner_out_held + STOP_DRAIN >= stop_cycle_x) begin
             stop_records_bounded++;
             if (cycles < expected || cycles > expected + STOP_DRAIN)
-              fail($sformatf("%0s: record AW first offered in %0d, expected %0d to %0d with output held at the stop (stop %0d, last R beat %0d, last output B %0d)",
+              fail($sformatf("%0s: record AW first offered in %0d, expected %0d to %0d with output that may wait at the stop (stop %0d, last R beat %0d, last output B %0d)",
                              job.name, cycles, expected, expected + STOP_DRAIN, stop_cycle_x,
                              owner_last_r, owner_last_b));
           end else if (cycles != expected)
