@@ -392,14 +392,19 @@ as ``unit:test``.
        following the last B and the last read. The output writer drains the
        rows still waiting for their AW at one group per cycle after a stop,
        so the record can come up to 32 (large) or 64 (small) cycles after
-       the rule's cycle. Found by reading, not seen in a test.
+       the rule's cycle. Found by reading. The seeded regression later showed
+       records one cycle after the rule's cycle for jobs stopped with no
+       output AW held at the ports.
      - low
      - Specification only. Stopping a job gives the record's cycle and this
-       bound, and the drain is kept.
-     - The stop watch of every top-level test checks the exact cycle, and
-       ``stop_quiet`` and ``random_faults`` pass with it. No test queues rows
-       at a stop, so the bound itself is not exercised
-     - bound not tested
+       bound, keeps the drain, and says that the ports show the exact cycle
+       only for a job that offered every output burst before the stop.
+     - ``stop_drain``, which holds AWREADY or the B responses so that rows
+       wait at the stop, and the stop watch of every top-level test, which
+       checks the exact cycle where the ports show it and the bound
+       elsewhere. The largest delay seen is one cycle, so the bound is
+       checked but never approached
+     - passes
    * - C12
      - The specification did not say which cycle a register read samples,
        and counted a table job's start rule without saying whether it waits
