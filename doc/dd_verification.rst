@@ -344,7 +344,7 @@ Jobs and controls
        and record must be right
    * - ``DESC_TAIL`` written back past a fetched or held descriptor, and
        behind the running job (Descriptor ring, Withdrawing descriptors)
-     - ``tail_back`` (known failure, see Known failures)
+     - ``tail_back``
      - The write's PREADY P swept from 6 cycles before the next
        descriptor's AR to 6 after, and from 6 before its start to 4 after.
        The job must run exactly when its start in a free run is by P + 1,
@@ -1031,7 +1031,5 @@ What is not tested
 Known failures
 ==============
 
-``dv/dd/tests/known_failures.list`` holds ``tail_back`` in both builds. The
-committed job unit goes on fetching past a ``DESC_TAIL`` written back behind
-its fetch pointer, which the specification forbids. The known-failure lists of
-the unit benches are empty.
+``dv/dd/tests/known_failures.list`` and the known-failure lists of the unit
+benches are empty.
