@@ -267,6 +267,26 @@ module rsy_dd_out_slot_formal (
     end
   end
 
+  // reachability of the watched slot's whole round and its reuse
+  logic [1:0] rounds_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rounds_q <= '0;
+    end else if (watch_leaves && rounds_q != 2'd3) begin
+      rounds_q <= rounds_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      cover (watch_leaves && watch_release);
+      cover (watch_write && rounds_q == 2'd1);
+      cover (rounds_q == 2'd2 && record_q != '0);
+      cover (watch_read && in_flight == 6'd3);
+    end
+  end
+
   // helper invariants that carry the induction
   logic [2:0] beat_count;
   logic [2:0] beat_rd;
