@@ -2,26 +2,31 @@
 Layout
 ======
 
-Both builds are laid out whole, from the synthesized netlist of the build to a
-routed and extracted layout, by the stock OpenROAD flow on the ASAP7 platform.
-``make pnr BUILD=small`` or ``make pnr BUILD=large`` synthesizes the build,
-runs the flow on its netlist and prints the routed figures. ``make pnr-report``
-prints them again from an existing layout. The tools that run each step are
-listed in ``tools/README.rst``.
+Both builds of Rousay-HSU (``rsy_top``) and of the dedispersion engine
+(``rsy_dd_top``) are laid out whole, from the synthesized netlist of the build
+to a routed and extracted layout, by the stock OpenROAD flow on the ASAP7
+platform. ``make pnr BUILD=small`` or ``make pnr BUILD=large`` synthesizes a
+build of Rousay-HSU, runs the flow on its netlist and prints the routed
+figures. ``BLOCK=dd`` on the same command does the same for the dedispersion
+engine. ``make pnr-report`` prints the figures again from an existing layout.
+The tools that run each step are listed in ``tools/README.rst``.
 
 One configuration (``syn/pnr/config.mk``) and one constraints file
-(``syn/pnr/constraints.sdc``) serve both builds. The variable ``BUILD`` selects
-the netlist, and every other setting is shared. Every stage of the flow is
-redone on each run, in ``build/pnr/BUILD/``. On four cores of a shared
-machine a run of the flow took about 5 minutes for the small build and 5 to 20
-minutes for the large one, in about 4 GB.
+(``syn/pnr/constraints.sdc``) serve both blocks and both builds. The variables
+``BLOCK`` and ``BUILD`` select the design name and the netlist, and every other
+setting is shared. Every stage of the flow is redone on each run, in
+``build/pnr/BUILD/`` for Rousay-HSU and ``build/pnr/dd-BUILD/`` for the
+engine. On four cores of a shared machine a run of the flow took about 5
+minutes for the small build of either block, 5 to 20 minutes for the large
+Rousay-HSU build and about 16 minutes for the large engine build, in at most
+5 GB.
 
 Macros
 ======
 
-The ring-pair RAMs (``fakeram7_64x256``) and the tiles of the candidate FIFO
-and beat buffer (``fakeregfile_64x64``) are placed as macros by the flow's
-macro placer with a 2 um halo. Their LEF and Liberty views come from the
+The RAMs of both blocks are placed as macros by the flow's macro placer with a
+2 um halo. In Rousay-HSU they are the ring-pair RAMs (``fakeram7_64x256``) and
+the tiles of the candidate FIFO and beat buffer (``fakeregfile_64x64``). Their LEF and Liberty views come from the
 platform, and the same macro Liberty file is read at both corners. The
 platform has no layout of the macros, so their cells stay empty in the merged
 GDS (``GDS_ALLOW_EMPTY``).
@@ -29,15 +34,31 @@ GDS (``GDS_ALLOW_EMPTY``).
 .. list-table::
    :header-rows: 1
 
-   * - Build
+   * - Block and build
      - ``fakeram7_64x256``
      - ``fakeregfile_64x64``
-   * - large
+   * - Rousay-HSU large
      - 32
      - 12
-   * - small
+   * - Rousay-HSU small
      - 16
      - 7
+   * - Engine large
+     - 42
+     - 0
+   * - Engine small
+     - 21
+     - 0
+
+The engine's ``fakeram7_64x256`` macros are the row rings of the return unit
+(32 large, 16 small), the banks of the output writer's buffer (8 large, 4
+small) and the offset table of the fetch unit (2 large, 1 small). The tree's
+output buffer holds 8 words of 2R samples (4096 bits in the large build),
+which ``rsy_ram_rf`` keeps in flops, so the engine has no
+``fakeregfile_64x64``. In both engine layouts the macro placer groups the row
+rings in one region of the core, puts the output buffer banks together near
+one edge and the offset table beside the rings. No two macros overlap, and
+every macro lies inside the core (read from the final DEF of each build).
 
 Constraints
 ===========
@@ -45,7 +66,9 @@ Constraints
 The layout is timed at the slow (WC, 0.63 V, 100 C) and fast (BC, 0.77 V,
 25 C) corners together in every step, at a period of 2222 ps. Every port but
 the clock has a maximum delay of 667 ps and a minimum delay of 44 ps, for
-inputs and outputs alike, as in synthesis.
+inputs and outputs alike, as in synthesis. Both blocks have the same clock
+and reset ports and name their synchronized reset alike, so the one file
+serves both.
 
 The synchronized reset (``rst_sync_n``) is one net that drives every control
 flop, and it is unbuffered until the placement's design repair. Its recovery
@@ -89,7 +112,8 @@ Settings
      -
 
 The flow's defaults are kept for the routing layers (M2 to M7, clock from M4)
-and the power grid.
+and the power grid. The large engine build, with 42 macros and about 300,000
+cells, fits and routes at these settings, so no setting depends on the block.
 
 Checks
 ======
@@ -99,18 +123,23 @@ and writes ``6_signoff.rpt`` with the worst and total negative setup and hold
 slack of each corner, the area and utilization, the cell count and the routed
 nets. A check of the routed metal then counts opens, dead ends and loops
 (``6_wiring.rpt``). ``syn/pnr/report.py`` reads these two reports, the router's
-violation count and its DRC report, and the final SDC. It fails when a report,
-a section or a figure is missing, and when the layout does not pass. A layout
-passes when every signal net is routed with no wiring fault, the router leaves
-no DRC violation, the setup and
-hold slack is not negative at either corner and the final SDC holds no reset
-exception. A run that takes longer than ``LAYOUT_TIMEOUT`` (3600 s) fails.
+violation count and its DRC report, the final SDC and the routed netlist. It
+fails when a report, a section or a figure is missing, and when the layout
+does not pass. A layout passes when every signal net is routed with no wiring
+fault, the router leaves no DRC violation, the setup and hold slack is not
+negative at either corner, every port bit of the routed netlist but the clock
+has both a minimum and a maximum delay in the final SDC, and the final SDC
+holds no reset exception. A run that takes longer than ``LAYOUT_TIMEOUT``
+(3600 s) fails.
 
 Cells are the instances of the netlist after repair, without fillers, taps and
 decaps. Area and utilization include the macros.
 
 Results
 =======
+
+Rousay-HSU
+----------
 
 Figures from ``make pnr BUILD=large`` and ``make pnr BUILD=small``, in ps for
 slack.
@@ -149,10 +178,148 @@ slack.
      - 290,019 of 290,019
      - 151,992 of 151,992
 
+``make pnr BUILD=small``, run again on commit 6accd02 after the block choice
+was added to the configuration, gave the small figures above unchanged, with
+all 791 port bits but the clock constrained. The large build was not laid out
+again.
+
+Dedispersion engine
+-------------------
+
+Figures from ``make pnr BLOCK=dd BUILD=large`` and ``make pnr BLOCK=dd
+BUILD=small``, in ps for slack. Both runs were made on one exported copy of
+commit 6accd02, whose RTL was last changed in 67b667f, so that synthesis, the
+layout and the netlist checks below read the same RTL. The run time is the
+wall-clock time of the make command, synthesis included, on four cores of a
+shared machine, and the memory is the flow's peak.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - large
+     - small
+   * - Setup WNS, TNS at WC
+     - 0 or more
+     - 285.8, 0.0
+     - 515.1, 0.0
+   * - Hold WNS, TNS at WC
+     - 0 or more
+     - 59.4, 0.0
+     - 61.5, 0.0
+   * - Setup WNS, TNS at BC
+     - 0 or more
+     - 1027.1, 0.0
+     - 1056.2, 0.0
+   * - Hold WNS, TNS at BC
+     - 0 or more
+     - 17.0, 0.0
+     - 17.8, 0.0
+   * - Area, utilization
+     -
+     - 114,806 um2, 47%
+     - 52,881 um2, 47%
+   * - Cells (macros)
+     -
+     - 346,436 (42)
+     - 139,698 (21)
+   * - Routed nets
+     - every net
+     - 360,488 of 360,488
+     - 146,682 of 146,682
+   * - Router DRC violations
+     - 0
+     - 0
+     - 0
+   * - Wiring faults
+     - 0
+     - 0
+     - 0
+   * - Port bits with a minimum and a maximum delay
+     - every port but the clock
+     - 1,332 of 1,332
+     - 788 of 788
+   * - Run time, peak memory
+     -
+     - 16.2 min, 5.1 GB
+     - 4.5 min, 2.5 GB
+
+Synthesis of the same copy gave +202.0 ps of setup slack at WC and 302,982
+cells for the large build, and +213.0 ps and 121,764 cells for the small one
+(``make synth BLOCK=dd``, ``make synth-small BLOCK=dd``).
+
+Netlist checks
+==============
+
+``make equiv``, ``make gate-test`` and ``make gate-reset`` with ``BLOCK=dd``
+check the engine's synthesized netlist (``build/synth-dd/`` or
+``build/synth-dd-small/``) or, with ``NETLIST=build/pnr/dd-BUILD/rsy_dd_top.v``,
+its routed netlist. The equivalence check compares the netlist with the RTL of
+the build, with the RAM macros compared at their pins. ``gate-test`` runs the
+top-level tests ``shapes`` and ``random`` on the netlist with the ASAP7 cell
+models and checks every output against the model, as the RTL runs do. The
+netlist build of the testbench (``dv/gate/dd_tb.f``) leaves out the bound
+checkers and the error and register tests, which read nets inside the block.
+``gate-reset`` (``dv/gate/rsy_dd_reset_tb.sv``) starts the netlist with every
+register at x, holds ``rst_n`` low for 6 cycles and then idles for 400 cycles
+with the bus ready and the host quiet. It requires every control output to be
+known in every cycle, the handshakes, ``apb_pready`` and ``irq`` to be low in
+reset, and ``axi_rready`` to be high with no request offered from the second
+cycle after the synchronized reset is released.
+
+The equivalence check reads the RTL when it runs. It must therefore run on the
+RTL that the netlist was synthesized from. On a working copy whose RTL had
+been edited after synthesis, the check of the small build ended after 27
+minutes with no answer (exit 2), where the same check on an exported commit
+proved equivalence in under a minute.
+
+Results on the netlists of commit 6accd02 (RTL 67b667f), each from the make
+command in the first column with ``BLOCK=dd BUILD=large`` or ``BUILD=small``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - large, synthesized
+     - large, routed
+     - small, synthesized
+     - small, routed
+   * - ``make equiv``
+     - equivalent, 6.2 min
+     - equivalent, 4.6 min
+     - equivalent, 0.9 min
+     - equivalent, 1.8 min
+   * - ``make gate-test``
+     - ``shapes``, ``random`` pass
+     - ``shapes``, ``random`` pass
+     - ``shapes``, ``random`` pass
+     - ``shapes``, ``random`` pass
+   * - ``make gate-reset``
+     - pass, 408 cycles
+     - pass, 408 cycles
+     - pass, 408 cycles
+     - pass, 408 cycles
+
+The equivalence times are wall-clock times with two threads. The equivalence
+check runs with the same job as for Rousay-HSU, so glitches on the clock and
+reset nets are not checked and registers are matched freely
+(``tools/README.rst``). The gate-level runs use no cell timing.
+
+Each check was also run once on a faulty copy of a small netlist. With one bit
+of ``axi_wdata`` left undriven, ``shapes`` failed with 639 errors. With
+``rst_n`` never asserted, ``gate-reset`` reported an unknown control output in
+all 408 cycles. With the same ``axi_wdata`` bit tied to 0, the equivalence
+check had given no verdict after 23 minutes and was stopped, so a fault that
+only a long sequence of inputs reaches may take the whole budget (3600 s)
+before the check fails.
+
 Outputs
 =======
 
 ``make pnr`` copies the final files of a build to ``build/pnr/BUILD/``:
 ``rsy_top.v`` (routed netlist without physical cells), ``rsy_top.sdc``,
-``rsy_top.def``, ``rsy_top.spef``, ``rsy_top.gds`` and ``rsy_top.odb``. The
-equivalence check and the gate-level tests read the netlist from there.
+``rsy_top.def``, ``rsy_top.spef``, ``rsy_top.gds`` and ``rsy_top.odb``. With
+``BLOCK=dd`` the same files are named ``rsy_dd_top.*`` and go to
+``build/pnr/dd-BUILD/``. The equivalence check and the gate-level tests read
+the routed netlist from there.
