@@ -69,6 +69,7 @@ module rsy_dd_order_out_chk #(
   logic order_bad;
   logic wlast_bad;
   logic stray_w;
+  logic burst_short;
 
   assign w_fire = axi_wvalid && axi_wready;
   assign w_output = w_fire && !record_q;
@@ -98,6 +99,16 @@ module rsy_dd_order_out_chk #(
       end
     end else if (release_valid) begin
       release_bad = 1'b1;
+    end
+
+    // an output burst is offered only once every beat it covers is in the buffer
+    burst_short = 1'b0;
+    if (aw_output) begin
+      for (int beat = 0; beat <= int'(axi_awlen); beat++) begin
+        slot = (int'(cand_row) % BANKS << SLOT_W) | (int'(cand_row) / BANKS << POS_W) |
+            ((int'(axi_awaddr[BEAT_SHIFT+:POS_W]) + beat) % (1 << POS_W));
+        if (!full_q[slot] || taken_q[slot]) burst_short = 1'b1;
+      end
     end
 
     order_bad = 1'b0;
@@ -182,6 +193,9 @@ module rsy_dd_order_out_chk #(
   // 1: reads follow AW order, beat by beat through each burst, and WLAST ends each burst
   a_order_burst :
   assert property (@(posedge clk) disable iff (!rst_n) !order_bad && !wlast_bad);
+
+  a_order_burst_whole :
+  assert property (@(posedge clk) disable iff (!rst_n) !burst_short);
 
   a_order_start_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
