@@ -178,10 +178,10 @@ slack.
      - 290,019 of 290,019
      - 151,992 of 151,992
 
-``make pnr BUILD=small``, run again on commit 6accd02 after the block choice
-was added to the configuration, gave the small figures above unchanged, with
-all 791 port bits but the clock constrained. The large build was not laid out
-again.
+``make pnr BUILD=large`` and ``make pnr BUILD=small``, run again on commit
+6accd02 after the block choice was added to the configuration, gave the
+figures above unchanged, with every port bit but the clock constrained (1,339
+large, 791 small).
 
 Dedispersion engine
 -------------------
