@@ -87,14 +87,21 @@ module rsy_dd_prog_ar_formal (
 
   logic [CW-1:0] ready_wait_q;
   logic [CW-1:0] req_wait_q;
+  logic [CW-1:0] own_wait_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ready_wait_q <= '0;
       req_wait_q <= '0;
+      own_wait_q <= '0;
     end else begin
       ready_wait_q <= (axi_arvalid && !axi_arready) ? ready_wait_q + 1'b1 : '0;
       req_wait_q <= (job_desc_req && !fetch_desc_ack) ? req_wait_q + 1'b1 : '0;
+      if (!job_desc_req || fetch_desc_ack) begin
+        own_wait_q <= '0;
+      end else if (!(axi_arvalid && !axi_arready)) begin
+        own_wait_q <= own_wait_q + 1'b1;
+      end
     end
   end
 
@@ -107,11 +114,14 @@ module rsy_dd_prog_ar_formal (
 
   always_comb begin
     if (rst_n) begin
-      // a held descriptor request is accepted on AR within 2 * WAIT + 2 cycles
+      // a held descriptor request waits one cycle of its own, and is accepted on AR
+      // within 2 * WAIT + 2 cycles
+      assert (own_wait_q <= CW'(1));
       assert (req_wait_q <= CW'(2 * WAIT + 1));
 
       // helper invariants
       assert (ready_wait_q <= CW'(WAIT));
+      if (job_desc_req && !(axi_arvalid && u_ar.desc_q)) assert (own_wait_q == '0);
       if (req_wait_q != '0 && axi_arvalid && u_ar.desc_q) assert (req_wait_q <= ready_wait_q + 1'b1 + CW'(WAIT));
       if (req_wait_q != '0 && !(axi_arvalid && u_ar.desc_q)) assert (req_wait_q <= ready_wait_q);
     end

@@ -103,6 +103,8 @@ module rsy_dd_prog_sched_formal (
   logic [CW-1:0] ready_wait_q;
   logic [CW-1:0] slot_wait_q;
   logic [CW-1:0] issue_wait_q;
+  logic [CW-1:0] own_wait_q;
+  logic slot_stall;
 
   assign pick = u_sched.pick;
 
@@ -111,7 +113,9 @@ module rsy_dd_prog_sched_formal (
   assign waiting = cfg_run && (u_sched.head_q != '0) && whole && !all_issued && aw_room &&
       wcmd_room && !job_stop && !job_start;
 
-  // wait counters
+  assign slot_stall = u_sched.cand_valid_q && !u_sched.free;
+
+  // wait counters, the scheduler's own wait leaving out cycles of an AW waiting for ready
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rec_start_q <= 1'b0;
@@ -119,6 +123,7 @@ module rsy_dd_prog_sched_formal (
       ready_wait_q <= '0;
       slot_wait_q <= '0;
       issue_wait_q <= '0;
+      own_wait_q <= '0;
     end else begin
       rec_start_q <= rec_start;
       if (job_start) begin
@@ -129,6 +134,11 @@ module rsy_dd_prog_sched_formal (
       ready_wait_q <= (axi_awvalid && !axi_awready) ? ready_wait_q + 1'b1 : '0;
       slot_wait_q <= (u_sched.cand_valid_q && !u_sched.free) ? slot_wait_q + 1'b1 : '0;
       issue_wait_q <= (waiting && !u_sched.go) ? issue_wait_q + 1'b1 : '0;
+      if (!waiting || u_sched.go) begin
+        own_wait_q <= '0;
+      end else if (!slot_stall) begin
+        own_wait_q <= own_wait_q + 1'b1;
+      end
     end
   end
 
@@ -149,12 +159,14 @@ module rsy_dd_prog_sched_formal (
     if (rst_n) begin
       // a loaded burst or record is offered until taken, within WAIT + 1 cycles
       if (u_sched.cand_valid_q && !u_sched.free) assert (axi_awvalid);
+      assert (slot_wait_q <= ready_wait_q);
       assert (slot_wait_q <= CW'(WAIT));
 
       // the record's AW is offered in the cycle after its start
       if (rec_start_q) assert (axi_awvalid && u_sched.cand_record_q);
 
       // a whole burst of the head round is loaded within WAIT + 2 cycles
+      assert (own_wait_q <= CW'(2));
       assert (issue_wait_q <= CW'(WAIT + 1));
 
       // helper invariants
@@ -165,6 +177,8 @@ module rsy_dd_prog_sched_formal (
       if (u_sched.cand_valid_q && u_sched.cand_offered_q) assert (ready_wait_q != '0);
       if (u_sched.cand_valid_q && !u_sched.cand_record_q) assert (issue_wait_q <= slot_wait_q);
       if (!u_sched.cand_valid_q && u_sched.u2_valid_q) assert (issue_wait_q <= CW'(1));
+      if (u_sched.cand_valid_q && !u_sched.cand_record_q) assert (own_wait_q == '0);
+      if (!u_sched.cand_valid_q && u_sched.u2_valid_q) assert (own_wait_q <= CW'(1));
       if (cfg_run) assert (!u_sched.setup_busy_q && !u_sched.start_q);
       if (u_sched.setup_last_q) assert (!u_sched.setup_busy_q && !u_sched.start_q);
     end

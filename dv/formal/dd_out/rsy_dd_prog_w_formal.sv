@@ -71,6 +71,7 @@ module rsy_dd_prog_w_formal (
   logic [CW-1:0] gap_q;
   logic [CW-1:0] offer_gap_q;
   logic [CW-1:0] stall_q;
+  logic held_q;
 
   assign accept = axi_wvalid && axi_wready;
   assign work = u_w.cmd_valid || u_w.inflight_q || axi_wvalid;
@@ -82,11 +83,13 @@ module rsy_dd_prog_w_formal (
       gap_q <= '0;
       offer_gap_q <= '0;
       stall_q <= '0;
+      held_q <= 1'b0;
     end else begin
       ready_wait_q <= (axi_wvalid && !axi_wready) ? ready_wait_q + 1'b1 : '0;
       gap_q <= (work && !accept) ? gap_q + 1'b1 : '0;
       offer_gap_q <= (work && !axi_wvalid) ? offer_gap_q + 1'b1 : '0;
       stall_q <= (u_w.cmd_valid && !read) ? stall_q + 1'b1 : '0;
+      held_q <= axi_wvalid && !axi_wready;
     end
   end
 
@@ -105,6 +108,8 @@ module rsy_dd_prog_w_formal (
     if (rst_n) begin
       // the W path offers a beat within two cycles of holding work, and holds it until taken
       assert (offer_gap_q <= CW'(2));
+      if (held_q) assert (axi_wvalid);
+      assert (gap_q <= ready_wait_q + CW'(2));
 
       // a waiting command is read unless W holds three beats or more
       if (u_w.cmd_valid && !read) assert (axi_wvalid && u_w.beat_count >= 3'd3);
@@ -120,7 +125,6 @@ module rsy_dd_prog_w_formal (
       if (!axi_wvalid) assert (u_w.beat_count == '0);
       assert (u_w.beat_count <= 3'd4);
       if (u_w.inflight_q) assert (u_w.beat_count <= 3'd3);
-      if (gap_q > CW'(ready_wait_q)) assert (gap_q - CW'(ready_wait_q) <= CW'(2));
       if (stall_q != '0 && u_w.cmd_valid && !read) assert (stall_q <= CW'(ready_wait_q));
     end
   end
