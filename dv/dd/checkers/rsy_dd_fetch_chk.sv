@@ -2,7 +2,8 @@ module rsy_dd_fetch_chk #(
   parameter int R = 16,
   parameter int RW = 4,
   parameter int TW = 6,
-  parameter int BW = 3
+  parameter int BW = 3,
+  parameter int NB = 21
 ) (
   input logic clk,
   input logic rst_n,
@@ -34,7 +35,12 @@ module rsy_dd_fetch_chk #(
   input logic tag_all_free,
   input logic halt_q,
   input logic walk_range_next,
-  input logic tab_error_next
+  input logic tab_error_next,
+  input logic [R-1:0] gen_grant,
+  input logic [R*3-1:0] gen_slot,
+  input logic [R-1:0] walk_reserve,
+  input logic [R-1:0] walk_write,
+  input logic [NB-1:0] walk_beats
 );
   `include "rsy_dd_params.vh"
 
@@ -85,6 +91,77 @@ module rsy_dd_fetch_chk #(
       end
     end
   end
+
+  // per ring: the oldest slot owned, slots owned from their grant to their free, and how
+  // many of those have their AR accepted
+  logic [2:0] oldest_q[R];
+  logic [3:0] owned_q[R];
+  logic [3:0] issued_q[R];
+  logic [R-1:0] reserve_q[4];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int ring = 0; ring < R; ring++) begin
+        oldest_q[ring] <= '0;
+        owned_q[ring] <= '0;
+        issued_q[ring] <= '0;
+      end
+    end else if (job_start) begin
+      for (int ring = 0; ring < R; ring++) begin
+        oldest_q[ring] <= '0;
+        owned_q[ring] <= '0;
+        issued_q[ring] <= '0;
+      end
+    end else begin
+      for (int ring = 0; ring < R; ring++) begin
+        logic accept;
+        accept = fetch_tag_valid && (32'(fetch_tag_ring) == ring);
+        if (tree_slot_free[ring]) oldest_q[ring] <= oldest_q[ring] + 3'd1;
+        owned_q[ring] <= owned_q[ring] + 4'(gen_grant[ring]) - 4'(tree_slot_free[ring]);
+        issued_q[ring] <= issued_q[ring] + 4'(accept) - 4'(tree_slot_free[ring]);
+      end
+    end
+  end
+
+  // the walker's rows, four cycles from reservation to write
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int stage = 0; stage < 4; stage++) reserve_q[stage] <= '0;
+    end else begin
+      for (int stage = 0; stage < 4; stage++) begin
+        reserve_q[stage] <= job_start ? '0 : (stage == 0) ? walk_reserve : reserve_q[stage-1];
+      end
+    end
+  end
+
+  for (genvar ring = 0; ring < R; ring++) begin : g_own
+    a_slot_given_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      gen_grant[ring] && !job_start |->
+        owned_q[ring] < 4'd8 && gen_slot[ring*3+:3] == oldest_q[ring] + owned_q[ring][2:0]);
+
+    a_slot_freed_issued :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      tree_slot_free[ring] && !job_start |-> issued_q[ring] != 4'd0);
+  end
+
+  a_slot_issued_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fetch_tag_valid && !job_start |->
+      issued_q[fetch_tag_ring] < owned_q[fetch_tag_ring] &&
+        fetch_tag_slot == oldest_q[fetch_tag_ring] + issued_q[fetch_tag_ring][2:0]);
+
+  a_start_rows_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) job_start |-> fetch_rows_idle);
+
+  a_walk_write :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_write == reserve_q[3]);
+
+  a_walk_start :
+  assert property (@(posedge clk) disable iff (!rst_n) job_start |-> walk_reserve == '0);
+
+  a_walk_beats :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_write != '0 |-> walk_beats != '0);
 
   a_ar_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -184,7 +261,8 @@ bind rsy_dd_fetch rsy_dd_fetch_chk #(
   .R (RSY_DD_R),
   .RW(RSY_DD_ROW_W),
   .TW(RSY_DD_TAG_W),
-  .BW(RSY_DD_BURST_W)
+  .BW(RSY_DD_BURST_W),
+  .NB(NB_W)
 ) u_fetch_chk (
   .clk               (clk),
   .rst_n             (rst_n),
@@ -216,7 +294,12 @@ bind rsy_dd_fetch rsy_dd_fetch_chk #(
   .tag_all_free      (tag_all_free),
   .halt_q            (halt_q),
   .walk_range_next   (walk_range_next),
-  .tab_error_next    (tab_error_next)
+  .tab_error_next    (tab_error_next),
+  .gen_grant         (gen_grant),
+  .gen_slot          (gen_slot),
+  .walk_reserve      (walk_reserve),
+  .walk_write        (walk_write),
+  .walk_beats        (walk_beats)
 );
 
 module rsy_dd_fetch_gen_chk (

@@ -35,8 +35,11 @@ module rsy_dd_rtn_chk #(
   input logic [SW-1:0] rtn_fill_slot,
   input logic [R-1:0] rtn_ring_grant,
   input logic [R*DW-1:0] rtn_ring_data,
+  input logic [DW-1:0] axi_rdata,
+  input logic job_start,
   input logic [R-1:0] write_q,
-  input logic [AW-1:0] write_addr_q
+  input logic [AW-1:0] write_addr_q,
+  input logic [DW-1:0] data_q
 );
   logic beat;
   logic row;
@@ -91,6 +94,45 @@ module rsy_dd_rtn_chk #(
     end
   end
 
+  // each row beat followed to the ring write two cycles later, where a stop seen at
+  // either stage drops it
+  logic beat_ok;
+  logic beat_ok_q;
+  logic beat_last_q;
+  logic [RW-1:0] beat_ring_q;
+  logic [AW-1:0] beat_word_q;
+  logic [DW-1:0] beat_data_q;
+  logic place_ok_q;
+  logic place_last_q;
+  logic [RW-1:0] place_ring_q;
+  logic [AW-1:0] place_word_q;
+  logic [DW-1:0] place_data_q;
+  logic [R-1:0] ring_write;
+
+  assign beat_ok = beat && row && clean_q[tag] && !axi_rresp[1] && !job_stop;
+  assign ring_write = job_stop ? '0 : write_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_ok_q  <= 1'b0;
+      place_ok_q <= 1'b0;
+    end else begin
+      beat_ok_q  <= beat_ok;
+      place_ok_q <= beat_ok_q && !job_stop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    beat_last_q  <= axi_rlast;
+    beat_ring_q  <= ring_q[tag];
+    beat_word_q  <= AW'({slot_q[tag], pos_q[tag][BW-1:0]});
+    beat_data_q  <= axi_rdata;
+    place_last_q <= beat_last_q;
+    place_ring_q <= beat_ring_q;
+    place_word_q <= beat_word_q;
+    place_data_q <= beat_data_q;
+  end
+
   // ready
   // a flop that starts in reset is cleared only by the first edge in simulation
   logic started_q = 1'b0;
@@ -120,7 +162,28 @@ module rsy_dd_rtn_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     rtn_tag_free |-> $past(beat && row && axi_rlast, 2));
 
+  // a job starts with every row burst of the last one returned
+  a_start_no_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_start |-> live_q == '0 && !fetch_tag_valid && !$past(beat && row) && !$past(beat && row, 2));
+
+  // every clean row beat lands once, in its own ring at its own word, with its data, and
+  // nothing else is written
+  a_beat_lands :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    place_ok_q && !job_stop |->
+      ring_write == (R'(1) << place_ring_q) && write_addr_q == place_word_q &&
+        data_q == place_data_q);
+
+  a_write_placed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ring_write != '0 |-> place_ok_q && !job_stop);
+
   // fill notices
+  a_fill_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rtn_fill_valid == (place_ok_q && !job_stop && place_last_q));
+
   a_fill_with_free :
   assert property (@(posedge clk) disable iff (!rst_n) rtn_fill_valid |-> rtn_tag_free);
 
