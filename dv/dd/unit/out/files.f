@@ -6,3 +6,4 @@ rtl/common/rsy_fifo.v
 dv/dd/checkers/rsy_dd_out_chk.sv
 dv/dd/checkers/rsy_dd_order_out_chk.sv
 dv/dd/unit/out/rsy_dd_out_tb.sv
+dv/dd/checkers/rsy_dd_progress_chk.sv
