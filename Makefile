@@ -61,6 +61,7 @@ COVERAGE_DD_WAIVERS :=
 # tests of the engine's list that the coverage run leaves out (make test-dd runs them)
 COVERAGE_DD_SKIP := largest_job
 FORMAL_TIMEOUT ?= 1800
+FORMAL_JOBS ?= $(JOBS)
 
 .PHONY: help lint test test-top elab synth synth-small coverage formal mutants regs-sv tool-check clean
 
@@ -221,24 +222,27 @@ coverage-dd: tool-check
 	  --data $(BUILD_DIR)/coverage-dd/*/coverage.dat || status=1; \
 	exit $$status
 
+# the proofs are independent, so they run side by side, FORMAL_JOBS at a time
 formal: tool-check
 	@command -v sby >/dev/null || { echo "missing tool: sby" >&2; exit 1; }
 	@shopt -s nullglob; proofs=(dv/formal/*/*.sby); \
 	if [ $${#proofs[@]} -eq 0 ]; then echo "formal: no proofs in dv/formal/" >&2; exit 1; fi; \
-	failed=0; \
-	for proof in "$${proofs[@]}"; do \
-	  name=$$(basename $$(dirname $$proof))_$$(basename $$proof .sby); \
-	  work=$(CURDIR)/$(BUILD_DIR)/formal/$$name; \
-	  rm -rf $$work; mkdir -p $$(dirname $$work); \
+	mkdir -p $(BUILD_DIR)/formal; summary=$(BUILD_DIR)/formal/summary.txt; rm -f $$summary; \
+	prove() { \
+	  proof=$$1; name=$$(basename $$(dirname $$proof))_$$(basename $$proof .sby); \
+	  work=$(CURDIR)/$(BUILD_DIR)/formal/$$name; rm -rf $$work; start=$$(date +%s); \
 	  if (cd $$(dirname $$proof) && timeout $(FORMAL_TIMEOUT) sby -d $$work $$(basename $$proof) >$$work.log 2>&1) \
 	     && grep -q '^PASS' $$work/status 2>/dev/null; then \
-	    echo "PASS  $$proof"; \
+	    echo "PASS  $$proof ($$(( $$(date +%s) - start )) s)"; \
 	  else \
 	    echo "FAIL  $$proof ($$(cat $$work/status 2>/dev/null || echo no result within $(FORMAL_TIMEOUT) s), see $$work.log)"; \
-	    failed=1; \
 	  fi; \
-	done; \
-	exit $$failed
+	}; \
+	export -f prove; \
+	printf '%s\n' "$${proofs[@]}" | xargs -P $(FORMAL_JOBS) -I{} bash -c 'prove {}' | tee $$summary; \
+	passed=$$(grep -c '^PASS' $$summary || true); \
+	echo "formal: $$passed of $${#proofs[@]} proofs pass"; \
+	[ "$$passed" -eq $${#proofs[@]} ]
 
 mutants: tool-check regs-sv
 	$(PYTHON) dv/mutants/run.py --out $(BUILD_DIR)/mutants --timeout $(TEST_TIMEOUT) \
