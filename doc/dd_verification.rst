@@ -974,6 +974,68 @@ seconds, large build), and most took under 20 seconds. With the 8 jobs of CI
 the engine's part is expected to take 6 to 7 minutes, bounded by compile and
 ``tail_wrap``. That is an estimate from these times, not a CI measurement.
 
+Proofs
+======
+
+``make formal`` runs every proof of ``dv/formal/dd_ring/`` and
+``dv/formal/dd_out/`` beside Rousay-HSU's, in the small build. Each property
+is also a concurrent assertion in a bound checker that runs in every engine
+test. A property that spans units is proved in parts, each assuming what the
+others prove. The assumptions, the assertions that check them in simulation,
+the planted faults each proof was shown to fail on, and the exact form of
+every property are in the two folders' ``README.rst``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Property
+     - Proofs
+     - Form
+   * - A row ring slot is written only while it is given to the burst that
+       fills it, and is never overwritten before the reader has left it
+     - ``rtn_land``, ``fetch_slot``, ``reader_free``
+     - unbounded
+   * - Every R beat of a row burst lands exactly once, at its word of its
+       own ring, or is dropped for an error or a stop
+     - ``rtn_land``
+     - unbounded
+   * - No row, table or descriptor read leaves its 512-byte block
+     - ``fetch_slot``, ``table_block``
+     - unbounded
+   * - A row reader partway through a stream never waits for a ring that no
+       outstanding or coming burst will fill
+     - ``ring_wait``
+     - bounded, 20 cycles from reset
+   * - An output buffer slot is rewritten only after its W beat, and every
+       beat leaves W once, in burst and AW order
+     - ``out_slot``
+     - unbounded
+   * - No output or record write leaves its 512-byte block
+     - ``out_block``
+     - unbounded
+   * - A job starts only after the previous record's B with the row reads
+       idle, row reads are taken only for a running job that has not
+       stopped, and a record is offered once per job, after the B of every
+       output burst
+     - ``job_order``, ``out_record``
+     - unbounded
+   * - Progress in parts: the W path, the output address issue, the record,
+       the job start after a record's B and the descriptor AR each respond
+       within a stated bound when the memory answers within its own
+     - ``prog_w``, ``prog_sched``, ``prog_record``, ``prog_job``,
+       ``prog_ar``
+     - unbounded, memory waits of 3 cycles
+
+Whole-job progress is not proved as one property. The parts above bound a
+job's record and the next job's start, but the network's output and the
+output buffer's acceptance have no proved bound, so that a job with output
+reaches its record is checked only in simulation (``a_order_progress``, no 64
+cycles without movement while the memory owes nothing). The ring wait proof
+is bounded and leaves out a row waiting for its next stream. That a tag is
+given to one burst at a time is assumed by the ring proofs and checked only in
+simulation (``a_tag_unique``). No engine proof runs in the large build.
+
 What is not tested
 ==================
 
