@@ -942,12 +942,10 @@ found by reading the RTL, and the branch is counted as missed.
 Results
 -------
 
-The figures below are from ``make coverage BUILD_DIR=build JOBS=2
-COVERAGE_JOBS=2``, run in a copy of the tree taken just before the coverage
-run was committed, with the cover module and ``abort_record`` in it, over 155
-runs of the engine's list (``largest_job`` left out). Every run passed. The
-same run gave Rousay-HSU's figures unchanged. Tests and RTL changes committed
-after that copy are not in these figures.
+The figures below are from ``make coverage`` as ``.ci/run`` runs it, on a
+fresh clone of commit 2d6185b with 8 jobs, over 163 runs of the engine's list
+(``largest_job`` left out). Every run passed, and the same run gave
+Rousay-HSU's figures unchanged. The RTL of that commit is the released RTL.
 
 .. list-table::
    :header-rows: 1
@@ -965,14 +963,10 @@ after that copy are not in these figures.
      - every point
      - 202 of 202 (32 rows)
 
-The run was timed on the shared 8-core machine with other work running (load
-about 9). The whole ``make coverage`` took 2,250 seconds (37.5 minutes), of
-which the engine's part took about 12 minutes: 117 seconds to compile the two
-builds at once with 2 compile threads each, then the 155 runs on 2 jobs, which
-took 1,174 seconds between them. The longest run was ``tail_wrap`` (246
-seconds, large build), and most took under 20 seconds. With the 8 jobs of CI
-the engine's part is expected to take 6 to 7 minutes, bounded by compile and
-``tail_wrap``. That is an estimate from these times, not a CI measurement.
+An earlier run on 2 jobs, on the shared machine with other work running,
+took 117 seconds to compile the engine's two builds and 1,174 seconds for its
+runs between them. The longest run is ``tail_wrap`` (246 seconds, large
+build), and most take under 20 seconds.
 
 Proofs
 ======

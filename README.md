@@ -16,8 +16,9 @@ below are missed targets and limits of the checks.
 
 The repository also holds a second top level, the tree dedispersion engine
 `rsy_dd_top`, described in its own section below. It is the first of the
-companion blocks that the requirements list after Rousay-HSU, and it is not yet
-laid out.
+companion blocks that the requirements list after Rousay-HSU. This is its
+release 1.0: both builds pass its suites, its proofs and coverage, and are laid
+out whole at 2222 ps with no negative slack at either corner.
 
 The RTL is Verilog-2005 and the testbench SystemVerilog. The specification is
 `doc/interface.rst` (`doc/dd_interface.rst` for the dedispersion engine). The
@@ -79,16 +80,18 @@ The RTL is in `rtl/`, with one file list per build (`rtl/rsy_large.f`,
 testbench, models, checkers, proofs and mutant table are in `dv/`, the
 synthesis constraints and the layout configuration in `syn/` and the documents
 in `doc/`: `doc/interface.rst` (specification), `doc/design.rst`,
-`doc/layout.rst`, `doc/verification.rst` and `doc/design_review.rst`.
+`doc/layout.rst`, `doc/verification.rst` and `doc/design_review.rst`, with
+`doc/dd_interface.rst`, `doc/dd_design.rst` and `doc/dd_verification.rst` for
+the dedispersion engine.
 
 | Command | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on both builds of both blocks, and the register headers through the C compiler |
 | `make test` | Unit benches and the top-level suites of both blocks on both builds in the simulator |
 | `make elab` | Synthesis elaboration of both builds of both blocks: no latch, loop, undriven or multiply driven net |
-| `make formal` | The ring, arbiter and scheduler proofs |
+| `make formal` | Every proof of `dv/formal/`: Rousay-HSU's ring, arbiter and scheduler, and the engine's rings, output order, job order and progress |
 | `make mutants` | Every deliberate test bug of `dv/mutants/mutants.tsv` against its test or proof |
-| `make coverage` | The top-level suite in Verilator: line, branch and cover-point coverage |
+| `make coverage` | The top-level suites of both blocks in Verilator: line, branch and cover-point coverage, a figure per block |
 | `make regress SEEDS=N` | N seeds per build of the random multi-queue test `random_queues` |
 | `make regress-dd SEEDS=N`, `make throughput-dd SEEDS=N` | N seeds per build of the dedispersion engine's random tests, and of its performance tests with the lowest, mean and highest figure (outside CI) |
 | `make synth`, `make synth-small` | Full-size synthesis at 2222 ps on ASAP7 (`BLOCK=dd` for the dedispersion engine) |
@@ -97,6 +100,7 @@ in `doc/`: `doc/interface.rst` (specification), `doc/design.rst`,
 | `make equiv BUILD=... [NETLIST=...]` | Equivalence of a netlist (synthesized by default, or the routed `build/pnr/BUILD/rsy_top.v`) with the RTL |
 | `make gate-test BUILD=... [NETLIST=...]` | `all_sums` and `random_spectra` on a netlist with the ASAP7 cell models |
 | `make gate-reset BUILD=... [NETLIST=...]` | A netlist started from X: every control output known through reset and after it |
+| `BLOCK=dd` on `pnr`, `pnr-report`, `equiv`, `gate-test`, `gate-reset` | The same for the dedispersion engine (`build/pnr/dd-BUILD/rsy_dd_top.v`, tests `shapes` and `random`) |
 
 The test command, which `.ci/run` runs, is
 `make -k lint test elab formal mutants coverage`. The layout, netlist and
@@ -132,7 +136,7 @@ Slack is in ps at 2222 ps. WC is the slow corner and BC the fast one.
 | Routed netlist equal to the RTL | proved | equivalent | equivalent | `make equiv BUILD=... NETLIST=build/pnr/BUILD/rsy_top.v` |
 | Netlist runs a top-level test | pass | `all_sums`, `random_spectra` pass, synthesized and routed | pass, synthesized and routed | `make gate-test BUILD=... [NETLIST=...]` |
 | Netlist from X leaves reset with every control output known | pass | pass, synthesized and routed | pass, synthesized and routed | `make gate-reset BUILD=... [NETLIST=...]` |
-| Line, branch and cover-point coverage, both builds together | 90%, every cover point | lines 99.5%, branches 99.2%, 63 of 63 cover points | | `make coverage` |
+| Line, branch and cover-point coverage of `rtl/` outside `rtl/dd/`, both builds together | 90%, every cover point | lines 99.5%, branches 99.2%, 63 of 63 cover points | | `make coverage` (`coverage-top`) |
 | Mutants | all killed, at most two waived | 26 killed, 2 proved equivalent, 2 waived | | `make mutants` |
 
 Both builds are laid out whole, not at reduced sizes, from one configuration
@@ -275,39 +279,94 @@ synchronizer wrappers with Rousay-HSU.
 
 The RTL is in `rtl/dd/`, with the file lists `rtl/rsy_dd_large.f` and
 `rtl/rsy_dd_small.f`. The testbench, models, checkers and tests are in
-`dv/dd/`. `make lint`, `make test` and `make elab` cover both builds of the
-engine, and `make synth BLOCK=dd` and `make synth-small BLOCK=dd` synthesize it.
+`dv/dd/`, and the engine's proofs in `dv/formal/dd_ring/` and
+`dv/formal/dd_out/`. Every CI target covers both builds of the engine, and
+`BLOCK=dd` takes it through synthesis, layout and the netlist checks. The
+design is described in `doc/dd_design.rst` and the test plan in
+`doc/dd_verification.rst`.
 
 ### Measured results
 
 Throughput is in output samples per cycle as a fraction of 2R, from a job's
 first row read to its last output B, with the memory latency uniform over 200
-to 450 cycles.
+to 450 cycles. Slack is in ps at 2222 ps. The RTL measured is that of commit
+67b667f, the engine's last RTL change.
 
 | Figure | Target | Large | Small | Measured by |
 | --- | --- | --- | --- | --- |
-| Top-level tests, both builds | all pass | 149 passed, 0 failed | | `make test` (`test-dd`) |
-| Random regression, 100 seeds per build of `random`, `random_start` and `random_faults` | all pass | 300 of 300 | 300 of 300 | `make regress-dd SEEDS=100` |
-| Unit benches, both builds | all pass | 120 passed, 0 failed | | `make test` (`test-dd-job` and the other five) |
-| Checker self-test, one planted fault per top-level assertion | every fault reported | 55 of 55 | | `make test` (`test-dd-checkers`) |
+| Top-level tests, both builds | all pass | 165 passed, 0 failed | | `make test` (`test-dd`) |
+| Unit benches, both builds | all pass | 125 passed, 0 failed | | `make test` (`test-dd-job` and the other five) |
+| Checker self-test, one planted fault per top-level assertion | every fault reported | 57 of 57 | | `make test` (`test-dd-checkers`) |
+| Random regression, 200 seeds per build of `random`, `random_start` and `random_faults` | all pass | 600 of 600 | 600 of 600 | `make regress-dd SEEDS=200` |
 | Outputs against the bit-exact model | exact | exact | exact | `make test` (every test) |
 | Chains over all levels of C = 256 against the NumPy direct sum | exact | exact | exact | `make test` (`chains`) |
 | Pulse along a sweep of d samples over noise | peak at trial d | met | met | `make test` (`pulse`) |
-| Throughput, k = log2 R, 16-bit rows, C = 256, T_out = 4,096 | at least 0.90 | 0.957 | 0.960 | `make test` (`throughput_wide`) |
-| The same with 25% of R beats stalled | at least 0.70 | 0.732 | 0.739 | `make test` (`throughput_wide_stall`) |
-| The same with 8-bit rows and the stalls | at least 0.90 | 0.966 | 0.980 | `make test` (`throughput_narrow_stall`) |
-| Lowest over 5 seeds: the three throughput figures above | as above | 0.954, 0.729, 0.962 | 0.959, 0.738, 0.981 | `make throughput-dd SEEDS=5` |
-| Next job's first row read after the previous completion's B | within 32 cycles | 14 | 14 | `make test` (`start_gap`) |
-| The same for a table job | within 32 cycles | 17 | 17 | `make test` (`start_gap_table`) |
-| Table job at T_out = 256 against the same job without a table | at least 0.95 of its rate | 0.477 against 0.480 | 0.505 against 0.503 | `make test` (`throughput_table`) |
-| Synthesis, worst setup slack at WC | 0 or more | +187.0 | +228.9 | `make synth BLOCK=dd`, `make synth-small BLOCK=dd` |
-| Synthesis, area and cells (registers) | | 108,703 um2, 302,438 (80,045) | 50,106 um2, 122,448 (31,029) | the same |
-| Mutants of the engine's units | all killed, at most two waived | 25 killed, 3 proved equivalent, 2 waived | | `make mutants` |
+| Throughput, k = log2 R, 16-bit rows, C = 256, T_out = 4,096, lowest over 5 seeds | at least 0.90 | 0.954 | 0.959 | `make throughput-dd SEEDS=5` (`throughput_wide`) |
+| The same with 25% of R beats stalled | at least 0.70 | 0.729 | 0.738 | `make throughput-dd SEEDS=5` (`throughput_wide_stall`) |
+| The same with 8-bit rows and the stalls | at least 0.90 | 0.962 | 0.981 | `make throughput-dd SEEDS=5` (`throughput_narrow_stall`) |
+| Next job's first row AR after the previous completion's B | within 32 cycles | 14 | 14 | `make throughput-dd SEEDS=5` (`start_gap`) |
+| The same for a table job, whose first table AR comes 9 cycles after its descriptor's last beat | within 32 cycles | 17 | 17 | `make throughput-dd SEEDS=5` (`start_gap_table`) |
+| Table jobs at T_out = 256 against the same jobs without a table, lowest over 5 seeds | at least 0.95 of their rate | 0.987 | 0.990 | `make throughput-dd SEEDS=5` (`throughput_table`, `throughput_table_behind`) |
+| Line, branch and cover-point coverage of `rtl/dd/`, both builds together | 90%, every cover point | lines 100.0%, branches 99.8% (1 branch missed), 202 of 202 cover points | | `make coverage` (`coverage-dd`) |
+| Proofs (small build, unbounded unless a depth is given) | pass | 20 of 20 pass: 13 properties unbounded, the ring wait bounded at 20 cycles, 6 cover runs reached | | `make formal` |
+| Mutants of the engine's units | all killed, at most two waived | 26 killed, 3 proved equivalent, 1 waived | | `make mutants` |
+| Synthesis, worst setup slack at WC | 0 or more | +202.0 | +213.0 | `make synth BLOCK=dd`, `make synth-small BLOCK=dd` |
+| Synthesis, area and cells (registers) | | 108,722 um2, 302,982 (80,062) | 50,108 um2, 121,764 (31,046) | the same |
+| Layout, setup WNS and TNS at WC | 0 or more | +285.8, 0.0 | +515.1, 0.0 | `make pnr BLOCK=dd BUILD=large`, `BUILD=small` |
+| Layout, hold WNS and TNS at WC | 0 or more | +59.4, 0.0 | +61.5, 0.0 | the same |
+| Layout, setup WNS and TNS at BC | 0 or more | +1027.1, 0.0 | +1056.2, 0.0 | the same |
+| Layout, hold WNS and TNS at BC | 0 or more | +17.0, 0.0 | +17.8, 0.0 | the same |
+| Layout, area, utilization and cells (macros) | | 114,806 um2, 47%, 346,436 (42) | 52,881 um2, 47%, 139,698 (21) | the same |
+| Layout, routed nets, router DRC violations, wiring faults | every net, 0, 0 | 360,488 of 360,488, 0, 0 | 146,682 of 146,682, 0, 0 | the same |
+| Routed and synthesized netlists equal to the RTL | proved | equivalent | equivalent | `make equiv BLOCK=dd BUILD=... [NETLIST=...]` |
+| Netlist runs top-level tests | pass | `shapes`, `random` pass, synthesized and routed | the same | `make gate-test BLOCK=dd BUILD=... [NETLIST=...]` |
+| Netlist from X leaves reset with every control output known | pass | pass, synthesized and routed | the same | `make gate-reset BLOCK=dd BUILD=... [NETLIST=...]` |
+
+Both builds are laid out whole from the configuration and constraints file of
+Rousay-HSU, with the block chosen by `BLOCK` (`doc/layout.rst`). The proofs,
+their depths and the rules they assume of the units around them are listed in
+`dv/formal/dd_ring/README.rst` and `dv/formal/dd_out/README.rst`, and each
+property also runs as a concurrent assertion in every engine test.
+
+### Release notes
+
+Release 1.0 is the engine's first release. Since its first landing it has
+gained its coverage, proofs, layout and netlist checks, and these fixes:
+
+- The output writer's start race is closed. A short job (INVALID, RANGE on its
+  first super-group, an early read error or an abort) whose set-up ended in
+  the cycle of the next job's start let the new job run before its own row
+  addresses were set. A start now clears every set-up state of the previous
+  job (`start_race`, `out:start_race`, row C8 of `doc/design_review.rst`).
+- `DESC_TAIL` written behind the fetch pointer made the engine read through
+  the whole 16-bit index space. Only the slots the tail posts are fetched now,
+  and a descriptor read, validated or held in a slot that a tail written back
+  no longer posts is withdrawn (`tail_back`, row C10).
+- An error on a table burst stopped its job a cycle later than one on a row
+  burst (row C9).
+- The specification now gives at the ports the cycle in which a job stops
+  after an error response or an abort, the last AR and AW it can still offer
+  and its record's cycle, the cycle a register read samples, the start rule of
+  a table job, and what a `DESC_TAIL` written back does. The stop and abort
+  tests check these at the ports (`stop_drain`, `stop_table`, `reg_sample`,
+  rows C11 and C12).
 
 ### Known issues
 
-- The engine is not laid out, and it has no proofs, coverage closure or
-  netlist checks yet. Its checker properties run in simulation only.
+- Whole-job progress is not proved. The proofs bound, each within a stated
+  memory wait, the W path, the output address issue, the record, the next
+  job's start after a record's B and the descriptor AR, but not the network's
+  output or the output buffer's acceptance, so that a job with output reaches
+  its record is checked only in simulation (`a_order_progress`). The ring wait
+  proof is bounded (20 cycles) and leaves out a row waiting for its next
+  stream, the ring proofs assume that a tag is given to one burst at a time
+  (checked in simulation by `a_tag_unique`), and no engine proof runs in the
+  large build (`doc/dd_verification.rst`, Proofs).
+- Some planted faults are caught by one test only: a descriptor AR waiting
+  behind row reads only by the fetch unit bench, an offered output AW
+  withdrawn at a stop only by `stop_drain` (small, seed 181), a grant with no
+  free ring slot only at the top level, and a ring write after an error beat
+  only by the return unit bench.
 - At T_out = 256 a pass sustains only about 0.48 (large) and 0.50 (small) of
   2R (`throughput_table`), against 0.96 at T_out = 4,096. The specification
   sets its targets at T_out = 4,096 only. Short row windows fill 512-byte
@@ -316,35 +375,35 @@ to 450 cycles.
 - A ring write always wins the ring's RAM port, so a run of back-to-back R
   beats to one ring longer than about 22 cycles (large) or 46 (small) stalls
   the whole network, as the specification's rule implies.
-- An AR that the row fetch decided in the cycle before a job stops can still
-  be offered in the stop's first cycle, which the specification allows.
-- The throughput tests of `make test` run one seed each. `make throughput-dd`
-  runs them over more seeds outside CI.
+- A stopped job's completion record can come up to 32 (large) or 64 (small)
+  cycles after the rule's cycle while rows drain, as the specification
+  allows. The largest delay seen in the tests is one cycle, so the bound is
+  checked but never approached (`stop_drain`).
+- RANGE is found inside the engine and has no event at the ports. Its stop is
+  checked by the flow checker on internal nets, and `range_write_error` takes
+  the job's last row AR as the time of RANGE. Its RANGE-first case relies on
+  the walker checking only a few super-groups ahead of the output, which the
+  specification allows but does not require.
+- Six register tests (`counters`, `wait_out_handshake`, `status_busy`,
+  `irq_meet`, `counter_carry`, `counter_wrap`) still read or preset nets
+  inside the block, and `counter_hold` presets the HI halves through the
+  register bank. They are left out of the netlist runs.
 - `largest_job` runs one shape per build and checks its outputs in memory, not
   beat by beat at the port, and it leaves the last 17 (large) or 9 (small)
   samples of each row unread. A window ending at the end of a row of the
-  largest L cannot be built, because offsets are 16 bits.
-- The RANGE-first case of `range_write_error` relies on the walker checking
-  only a few super-groups ahead of the output, which the specification allows
-  but does not require. Several stop and abort checks read internal nets that
-  the specification defines (`job_stop`, `fetch_range`, `job_abort_done`).
+  largest L cannot be built, because offsets are 16 bits. It is also left out
+  of the coverage run, which it would lengthen by several minutes.
 - `random_faults` keeps at most four jobs in flight, does not check jobs in
   flight at a reset, and cannot read back the status of a job whose record B
   failed, because the memory drops that record. With ENABLE written during an
   abort it checks only that fetching resumes and the interrupt is set.
-- The specification leaves some timing open. It gives the cycle in which a
-  job stops after an error response or an abort only through the internal
-  `job_stop` (3 cycles after an error R beat, 2 after an error B, P+3 after an
-  abort write whose PREADY is in cycle P). It does not say which cycle a
-  register read samples (the RTL returns the state of the cycle before the
-  access phase), whether the 32-cycle start rule of a table job waits for its
-  first table burst, or what DESC_TAIL moved back past a decided descriptor
-  fetch does.
-- In the output writer's scheduler, a short job's set-up ending in the cycle
-  of the next `job_start` sets the new job's run flag before its own set-up.
-  By reasoning no network output can arrive before that set-up ends, and no
-  test shows an effect at the ports, but no check covers the case.
-- Two of the engine's 30 mutants are waived as behaviour the specification
-  leaves open (m32, m44), as `dv/mutants/README.rst` explains. The proofs of
-  m43 and m46 assume that the table reader's buffer macros give the same read
-  data in both copies, and that its unreset burst order list starts equal.
+- One branch of the output scheduler (the last `else` of its held burst
+  selection) is never taken. It is counted as missed, not excluded.
+- The mutant m44 is waived as behaviour the specification leaves open, as
+  `dv/mutants/README.rst` explains. The proofs of m43 and m46 assume that the
+  table reader's buffer macros give the same read data in both copies, and
+  that its unreset burst order list starts equal.
+- The equivalence check of the engine runs with the same job as Rousay-HSU's,
+  so glitches on the clock and reset nets are not checked, and a fault that
+  only a long input sequence reaches may take the check's whole budget before
+  it fails (`doc/layout.rst`). The gate-level runs use no cell timing.
