@@ -1017,7 +1017,7 @@ every property are in the two folders' ``README.rst``.
    * - Progress in parts: the W path, the output address issue, the record,
        the job start after a record's B and the descriptor AR each respond
        within a stated bound when the memory answers within its own
-     - ``prog_w``, ``prog_sched``, ``prog_record``, ``prog_job``,
+     - ``prog_w``, ``prog_sched``, ``out_record``, ``prog_job``,
        ``prog_ar``
      - unbounded, memory waits of 3 cycles
 

@@ -147,8 +147,28 @@ module rsy_dd_out_record_formal (
     end
   end
 
+  // the record's start conditions as the interface states them
+  logic start_ready;
+  logic start_ready_q;
+
+  assign start_ready = job_active && !job_start && fetch_rows_idle && rounds_empty &&
+      (owed_q == '0) && !recorded_q && !out_record_offer &&
+      (job_invalid || all_issued || job_stop);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      start_ready_q <= 1'b0;
+    end else begin
+      start_ready_q <= start_ready;
+    end
+  end
+
   always_comb begin
     if (rst_n) begin
+      // progress: the record starts in the cycle its conditions hold, and is offered in the next
+      if (start_ready) assert (rec_start);
+      if (start_ready_q) assert (out_record_offer);
+
       // 2: the record is offered once per job, after the last output B and the last row read
       if (out_record_offer) begin
         assert (owed_q == '0 && rows_idle_q && !recorded_q && job_active);
@@ -168,6 +188,7 @@ module rsy_dd_out_record_formal (
       assert (u_rec.out_record_offer == out_record_offer);
       if (recorded_q) assert (u_rec.record_started_q);
       if (!job_active) assert (!record_q || done_q == 1'b0);
+      if (!recorded_q && !out_record_offer) assert (!u_rec.record_started_q);
     end
   end
 

@@ -308,7 +308,7 @@ to 450 cycles. Slack is in ps at 2222 ps. The RTL measured is that of commit
 | The same for a table job, whose first table AR comes 9 cycles after its descriptor's last beat | within 32 cycles | 17 | 17 | `make throughput-dd SEEDS=5` (`start_gap_table`) |
 | Table jobs at T_out = 256 against the same jobs without a table, lowest over 5 seeds | at least 0.95 of their rate | 0.987 | 0.990 | `make throughput-dd SEEDS=5` (`throughput_table`, `throughput_table_behind`) |
 | Line, branch and cover-point coverage of `rtl/dd/`, both builds together | 90%, every cover point | lines 100.0%, branches 99.8% (1 branch missed), 202 of 202 cover points | | `make coverage` (`coverage-dd`) |
-| Proofs (small build, unbounded unless a depth is given) | pass | 20 of 20 pass: 13 properties unbounded, the ring wait bounded at 20 cycles, 6 cover runs reached | | `make formal` |
+| Proofs (small build, unbounded unless a depth is given) | pass | 19 of 19 pass: 12 proofs unbounded, the ring wait bounded at 20 cycles, 6 cover runs reached | | `make formal` |
 | Mutants of the engine's units | all killed, at most two waived | 26 killed, 3 proved equivalent, 1 waived | | `make mutants` |
 | Synthesis, worst setup slack at WC | 0 or more | +202.0 | +213.0 | `make synth BLOCK=dd`, `make synth-small BLOCK=dd` |
 | Synthesis, area and cells (registers) | | 108,722 um2, 302,982 (80,062) | 50,108 um2, 121,764 (31,046) | the same |
