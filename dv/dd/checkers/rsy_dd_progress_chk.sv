@@ -216,6 +216,78 @@ module rsy_dd_progress_ar_chk (
   assert property (@(posedge clk) disable iff (!rst_n) own_wait_q <= 1);
 endmodule
 
+module rsy_dd_progress_tree_chk #(
+  parameter int R = 8,
+  parameter int LEVELS = 3
+) (
+  input logic clk,
+  input logic rst_n,
+  input logic run,
+  input logic feeding_q,
+  input logic draining_q,
+  input logic room,
+  input logic advance,
+  input logic [3:0] credit_q,
+  input logic [R-1:0] tree_ring_read,
+  input logic [R-1:0] rtn_ring_grant,
+  input logic tree_out_valid
+);
+  localparam int PRIME = R / 2;
+  localparam int PIPE = LEVELS + 3;
+  localparam int STEP = 6;
+  localparam int BOUND = (PRIME + 1) * (STEP + 1) + PIPE;
+
+  // a row waits on its ring when it lacks its pair and the ring does not hold the next beat
+  logic [R-1:0] ring_wait;
+
+  for (genvar row = 0; row < R; row++) begin : g_row
+    assign ring_wait[row] = !g_reader[row].u_reader.ready &&
+        ((!g_reader[row].u_reader.busy_q && g_reader[row].u_reader.queue_empty) ||
+         (g_reader[row].u_reader.busy_q && !g_reader[row].u_reader.arrive_q &&
+          !g_reader[row].u_reader.filled_q[g_reader[row].u_reader.slot_q]) ||
+         (tree_ring_read[row] && !rtn_ring_grant[row]));
+  end
+
+  logic waiting;
+  logic gap;
+  logic feed;
+  int own_q;
+  int pipe_q;
+  int step_q;
+
+  assign waiting = |ring_wait;
+  assign gap = run && (feeding_q || draining_q || credit_q != '0) && !tree_out_valid;
+  assign feed = run && (feeding_q || draining_q) && room;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      own_q <= 0;
+      pipe_q <= 0;
+      step_q <= 0;
+    end else begin
+      own_q <= gap ? own_q + int'(!waiting) : 0;
+      pipe_q <= (run && credit_q != '0 && !tree_out_valid) ? pipe_q + 1 : 0;
+      if (!feed || advance) begin
+        step_q <= 0;
+      end else if (!waiting) begin
+        step_q <= step_q + 1;
+      end
+    end
+  end
+
+  // with every ring holding its next beat the network offers a pair within BOUND cycles
+  a_prog_tree_offer :
+  assert property (@(posedge clk) disable iff (!rst_n) own_q <= BOUND);
+
+  // a counted pair reaches the output within PIPE cycles
+  a_prog_tree_pipe :
+  assert property (@(posedge clk) disable iff (!rst_n) pipe_q <= PIPE);
+
+  // with room, the network advances within STEP cycles apart from ring waits
+  a_prog_tree_step :
+  assert property (@(posedge clk) disable iff (!rst_n) step_q <= STEP);
+endmodule
+
 bind rsy_dd_out_w rsy_dd_progress_w_chk u_progress_chk (
   .clk       (clk),
   .rst_n     (rst_n),
@@ -295,4 +367,21 @@ bind rsy_dd_fetch_ar rsy_dd_progress_ar_chk u_progress_chk (
   .fetch_desc_ack(fetch_desc_ack),
   .axi_arvalid   (axi_arvalid),
   .axi_arready   (axi_arready)
+);
+
+bind rsy_dd_tree rsy_dd_progress_tree_chk #(
+  .R     (R),
+  .LEVELS(LEVELS)
+) u_progress_chk (
+  .clk           (clk),
+  .rst_n         (rst_n),
+  .run           (run),
+  .feeding_q     (u_ctrl.feeding_q),
+  .draining_q    (u_ctrl.draining_q),
+  .room          (u_ctrl.room),
+  .advance       (advance),
+  .credit_q      (u_ctrl.credit_q),
+  .tree_ring_read(tree_ring_read),
+  .rtn_ring_grant(rtn_ring_grant),
+  .tree_out_valid(tree_out_valid)
 );
