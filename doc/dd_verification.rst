@@ -1016,14 +1016,16 @@ every property are in the two folders' ``README.rst``.
      - unbounded
    * - Progress in parts: the W path, the output address issue, the record,
        the job start after a record's B and the descriptor AR each respond
-       within a stated bound when the memory answers within its own
+       within a stated bound when the memory answers within its own, and the
+       network offers a pair within 41 cycles not counting ring waits
      - ``prog_w``, ``prog_sched``, ``out_record``, ``prog_job``,
-       ``prog_ar``
+       ``prog_ar``, ``prog_tree``
      - unbounded, memory waits of 3 cycles
 
 Whole-job progress is not proved as one property. The parts above bound a
-job's record and the next job's start, but the network's output and the
-output buffer's acceptance have no proved bound, so that a job with output
+job's record and the next job's start, and the network's offer apart from
+ring waits, but the ring waits and the output buffer's acceptance have no
+proved bound, so that a job with output
 reaches its record is checked only in simulation (``a_order_progress``, no 64
 cycles without movement while the memory owes nothing). The ring wait proof
 is bounded and leaves out a row waiting for its next stream. That a tag is

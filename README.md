@@ -308,7 +308,7 @@ to 450 cycles. Slack is in ps at 2222 ps. The RTL measured is that of commit
 | The same for a table job, whose first table AR comes 9 cycles after its descriptor's last beat | within 32 cycles | 17 | 17 | `make throughput-dd SEEDS=5` (`start_gap_table`) |
 | Table jobs at T_out = 256 against the same jobs without a table, lowest over 5 seeds | at least 0.95 of their rate | 0.987 | 0.990 | `make throughput-dd SEEDS=5` (`throughput_table`, `throughput_table_behind`) |
 | Line, branch and cover-point coverage of `rtl/dd/`, both builds together | 90%, every cover point | lines 100.0%, branches 99.8% (1 branch missed), 202 of 202 cover points | | `make coverage` (`coverage-dd`) |
-| Proofs (small build, unbounded unless a depth is given) | pass | 19 of 19 pass: 12 proofs unbounded, the ring wait bounded at 20 cycles, 6 cover runs reached | | `make formal` |
+| Proofs (small build, unbounded unless a depth is given) | pass | 20 of 20 pass: 13 proofs unbounded, the ring wait bounded at 20 cycles, 6 cover runs reached | | `make formal` |
 | Mutants of the engine's units | all killed, at most two waived | 26 killed, 3 proved equivalent, 1 waived | | `make mutants` |
 | Synthesis, worst setup slack at WC | 0 or more | +202.0 | +213.0 | `make synth BLOCK=dd`, `make synth-small BLOCK=dd` |
 | Synthesis, area and cells (registers) | | 108,722 um2, 302,982 (80,062) | 50,108 um2, 121,764 (31,046) | the same |
@@ -355,9 +355,11 @@ gained its coverage, proofs, layout and netlist checks, and these fixes:
 
 - Whole-job progress is not proved. The proofs bound, each within a stated
   memory wait, the W path, the output address issue, the record, the next
-  job's start after a record's B and the descriptor AR, but not the network's
-  output or the output buffer's acceptance, so that a job with output reaches
-  its record is checked only in simulation (`a_order_progress`). The ring wait
+  job's start after a record's B, the descriptor AR and the network's offer
+  apart from the cycles a row waits on its ring, but not those ring waits
+  (fill grant, row AR acceptance, beat landing, ring port refusals) or the
+  output buffer's acceptance, so that a job with output reaches its record is
+  checked only in simulation (`a_order_progress`). The ring wait
   proof is bounded (20 cycles) and leaves out a row waiting for its next
   stream, the ring proofs assume that a tag is given to one burst at a time
   (checked in simulation by `a_tag_unique`), and no engine proof runs in the
