@@ -170,10 +170,13 @@ endif
 
 .PHONY: coverage-top coverage-dd
 
+# the two blocks' parts run side by side, so that one's compile overlaps the other's runs
 coverage: tool-check regs-sv
-	@status=0; \
-	$(MAKE) --no-print-directory coverage-top || status=1; \
+	@status=0; mkdir -p $(BUILD_DIR); \
+	$(MAKE) --no-print-directory coverage-top >$(BUILD_DIR)/coverage-top.log 2>&1 & top=$$!; \
 	$(MAKE) --no-print-directory coverage-dd || status=1; \
+	wait $$top || status=1; \
+	cat $(BUILD_DIR)/coverage-top.log; \
 	for part in coverage coverage-dd; do \
 	  cat $(BUILD_DIR)/$$part/figure.txt 2>/dev/null || { echo "$$part: no figure" >&2; status=1; }; \
 	done; \
