@@ -104,7 +104,8 @@ the dedispersion engine.
 
 The test command, which `.ci/run` runs, is
 `make -k lint test elab formal mutants coverage`. The layout, netlist and
-regression targets run outside CI.
+regression targets run outside CI. On a fresh clone of commit 49d54e2, with 8
+cores and an empty home folder, `.ci/run` passed in 28 minutes 38 seconds.
 
 ## Measured results
 
