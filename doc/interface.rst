@@ -122,11 +122,14 @@ Reset clears all control state and forgets every outstanding AXI transaction,
 so the memory side must be reset together with the block. Registers return to
 the reset values in the register tables.
 
-The synchronized reset is released two clock edges after ``rst_n`` rises. From
-the first cycle in which ``apb_pready`` can be high the block accepts an APB
-access, and the testbench checks that an access started in the first cycle
-after release completes correctly. The block issues no AXI transfer until
-software enables a queue.
+The synchronized reset is released two clock edges after ``rst_n`` rises, and
+cycle R is the first cycle after the release. An APB access that is still open
+in cycle R, because its setup phase or part of its access phase fell in reset,
+is decoded from the held APB inputs and completes as the access that the master
+presented, with ``apb_pready`` high in cycle R+2. An access whose setup phase is
+in cycle R also completes in cycle R+2, and the testbench checks that such an
+access completes correctly. The block issues no AXI transfer until software
+enables a queue.
 
 AXI use
 =======
@@ -577,12 +580,15 @@ queues carry on unchanged.
 Registers
 =========
 
-Every register is 32 bits wide. Every APB access has exactly one wait state:
-``apb_pready`` is high in the second cycle of the access phase. An access to an
-address that is not in the tables, a write to a read-only register, a write to
-a queue ring register while the queue is not idle, and a ``DESC_SIZE`` or
-``CAND_SIZE`` value out of range complete with PSLVERR, read as 0 and change
-nothing. Queue blocks of queues that the build does not have are unmapped.
+Every register is 32 bits wide. An APB access has one wait state:
+``apb_pready`` is high in the second cycle of the access phase. An access that
+is still open when the synchronized reset is released is decoded from the held
+APB inputs and has two wait states after the release, with ``apb_pready`` high
+in cycle R+2 as defined under Reset. An access to an address that is not in the
+tables, a write to a read-only register, a write to a queue ring register while
+the queue is not idle, and a ``DESC_SIZE`` or ``CAND_SIZE`` value out of range
+complete with PSLVERR, read as 0 and change nothing. Queue blocks of queues
+that the build does not have are unmapped.
 
 Global registers
 ----------------

@@ -86,7 +86,11 @@ module rsy_cand_chk #(
 
   a_one_wait_state :
   assert property (@(posedge clk) disable iff (!out_of_reset_q)
-    apb_psel && apb_penable && !apb_pready |=> apb_pready);
+    out_of_reset_q && apb_psel && apb_penable && !apb_pready |=> apb_pready);
+  // an access still open in the first cycle after release has two wait states
+  a_held_access_at_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && !out_of_reset_q && apb_psel && apb_penable |=> !apb_pready ##1 apb_pready);
   a_pslverr_with_pready :
   assert property (@(posedge clk) disable iff (!rst_n) apb_pslverr |-> apb_pready);
 

@@ -148,6 +148,8 @@ module rsy_regs (
   reg pslverr_q;
   reg [31:0] prdata_q;
   reg [RSY_APB_AW-1:2] paddr_q;
+  reg addr_held_q;
+  wire addr_take;
   wire access_first;
   wire read_first;
   wire write_fire;
@@ -159,7 +161,8 @@ module rsy_regs (
   wire [RSY_QW-1:0] queue_index;
   wire [4:0] queue_word;
 
-  assign access_first = apb_psel && apb_penable && !pready_q;
+  assign addr_take = apb_psel && (!apb_penable || !addr_held_q);
+  assign access_first = apb_psel && apb_penable && !pready_q && addr_held_q;
   assign read_first = access_first && !apb_pwrite;
   assign write_fire = pready_q && apb_psel && apb_penable && apb_pwrite && !pslverr_q;
   assign word_addr = paddr_q[15:2];
@@ -172,11 +175,19 @@ module rsy_regs (
 
   // The address is taken in the setup phase, which APB holds for one cycle before
   // every access phase, so the input delay of PADDR stays off the read mux.
+  // An access still open when reset is released takes it in its first cycle out
+  // of reset instead, from the held port, and completes one cycle later.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       paddr_q <= {(RSY_APB_AW - 2) {1'b0}};
-    end else if (apb_psel && !apb_penable) begin
-      paddr_q <= apb_paddr[RSY_APB_AW-1:2];
+      addr_held_q <= 1'b0;
+    end else begin
+      if (addr_take) begin
+        paddr_q <= apb_paddr[RSY_APB_AW-1:2];
+        addr_held_q <= 1'b1;
+      end else if (pready_q) begin
+        addr_held_q <= 1'b0;
+      end
     end
   end
 
