@@ -313,8 +313,8 @@ The completion record is written over the job's own descriptor slot.
      - Saturated output samples
    * - 3
      - 31:0
-     - Cycles from the job's start to the first cycle its completion AW is
-       offered
+     - Cycles A - J, where J is the job's start and A the first cycle its
+       completion AW is offered
    * - 4
      - 31:0
      - Output samples written (W beats of output bursts times S)
@@ -347,15 +347,16 @@ The completion record is written over the job's own descriptor slot.
      - ABORTED
      - Software aborted the job
 
-Where several apply, the status is the first of ABORTED, READ_ERROR, RANGE,
-WRITE_ERROR in that order. A job's start is the cycle in which it becomes the
-running job (see Jobs), which comes after the previous completion's B and
-after the last beat of its own descriptor read, and at most 40 cycles after
-the later of the two while ENABLE is set. A job's cycle count is therefore at
-least the number of cycles from its first row read's AR to its completion AW,
-and at most the number of cycles from the later of those two events to its
-completion AW. A table job can start before its first table burst has
-returned, so its count also holds that wait.
+Where several apply, the status is the first of ABORTED, INVALID,
+READ_ERROR, RANGE, WRITE_ERROR in that order, so an invalid descriptor that is
+running when an abort reaches it completes with status ABORTED. A job's start
+is the cycle in which it becomes the running job (see Jobs), which comes after
+the previous completion's B and after the last beat of its own descriptor
+read, and at most 40 cycles after the later of the two while ENABLE is set. A
+job's cycle count is therefore at least A minus the cycle in which its first
+row AR is first offered, and at most A minus the cycle of the later of those
+two events. A table job can start before its first table burst has returned,
+so its count also holds that wait.
 
 The math
 ========
@@ -483,7 +484,7 @@ them.
 The job's configuration is copied at its start, and no register write changes
 a running job. An invalid descriptor becomes the running job in turn, reads
 and writes nothing but its completion record, and completes with status
-INVALID.
+INVALID, or ABORTED when an abort reaches it while it runs.
 
 The start rule counts from the previous completion record's B response to the
 job's first row AR. When the job's descriptor has returned its last R beat by

@@ -286,7 +286,10 @@ The completion record is written over the job's own descriptor slot.
      - Job tag
    * - 2
      - 31:0
-     - Candidate ring index of the job's first record
+     - Candidate ring index of the job's first record, or for a job that
+       wrote none the index its first record would have had. Word 2 plus
+       word 3 equals word 2 of the queue's next job, unless an accepted CAND
+       register write comes between the two
    * - 3
      - 31:0
      - Records written
@@ -434,8 +437,9 @@ interrupt is raised when it becomes set.
 Writing 1 to ``QCTRL.ABORT`` aborts the queue:
 
 * the queue's held descriptor copy is discarded, and the fetch pointer is set
-  back to the oldest undispatched descriptor, so fetching resumes there when
-  the queue is enabled again. Abort does not cancel posted descriptors.
+  back to the oldest undispatched descriptor, so fetching resumes there once
+  the abort is done and ENABLE is set. Abort does not cancel posted
+  descriptors.
 * a job of the queue in a job slot ends with status ABORTED. From the abort on
   none of its records is accepted, and records already written stand. The
   status is taken in the cycle before the job's completion record address is
@@ -448,10 +452,11 @@ Writing 1 to ``QCTRL.ABORT`` aborts the queue:
   when it returns.
 * ``QSTATUS.ABORT_DONE`` and the ABORT_DONE interrupt are set when no job of
   the queue is in a job slot and no descriptor read of the queue is outstanding.
-  Writing 1 to ABORT again, or enabling the queue, clears ``ABORT_DONE``.
-  Until ABORT_DONE is set the queue neither fetches nor dispatches, whatever
-  ENABLE holds, and software must wait for it before it enables the queue
-  again.
+  Until then the queue neither fetches nor dispatches, whatever ENABLE holds.
+  An ENABLE written with ABORT, or while the abort is in progress, takes
+  effect when ``ABORT_DONE`` is set, and the queue then fetches and dispatches
+  again. ``ABORT_DONE`` stays set until the next ``QCTRL`` write with ABORT or
+  ENABLE set.
 * an error response to a stale descriptor read is dropped with its data and
   does not halt the queue.
 
@@ -503,8 +508,10 @@ After the last B response of a job's candidate writes has returned, whatever
 its response, the engine writes the completion record over the job's
 descriptor slot. After that write's B response it advances ``CAND_TAIL`` past
 the job's records, advances ``DESC_HEAD`` by one, sets the DONE interrupt and
-frees the job slot. Completion records of one queue are written in dispatch
-order. Jobs of different queues complete in datapath order. ``CAND_TAIL`` and
+frees the job slot. Completion records of all queues are written in dispatch
+order, so a job's completion AW is issued after those of all jobs dispatched
+before it. The updates above follow the B responses, which the memory can
+return in another order between queues. ``CAND_TAIL`` and
 ``DESC_HEAD`` never move at other times, so software may read every record
 below ``CAND_TAIL`` and every completion below ``DESC_HEAD``, and may reuse a
 descriptor slot as soon as ``DESC_HEAD`` has passed it.
@@ -745,7 +752,10 @@ Queue q's block starts at ``0x100 + 0x80 * q``.
      - IRQ_STATUS
      - W1C
      - 0
-     - 0 DONE, 1 ERROR, 2 DRAINED, 3 ABORT_DONE
+     - 0 DONE, 1 ERROR, 2 DRAINED, 3 ABORT_DONE. DONE is set by every
+       completion, whatever its status. ERROR is set when the queue halts
+       (``HALT_DESC`` or ``HALT_COMPLETION`` becomes set), and a job that
+       ends READ_ERROR or WRITE_ERROR sets DONE only
    * - 0x40
      - IRQ_ENABLE
      - RW

@@ -307,7 +307,7 @@ to 450 cycles. Slack is in ps at 2222 ps. The RTL measured is that of commit
 | The same with 8-bit rows and the stalls | at least 0.90 | 0.962 | 0.981 | `make throughput-dd SEEDS=5` (`throughput_narrow_stall`) |
 | Next job's first row AR after the previous completion's B | within 32 cycles | 14 | 14 | `make throughput-dd SEEDS=5` (`start_gap`) |
 | The same for a table job, whose first table AR comes 9 cycles after its descriptor's last beat | within 32 cycles | 17 | 17 | `make throughput-dd SEEDS=5` (`start_gap_table`) |
-| Table jobs at T_out = 256 against the same jobs without a table, lowest over 5 seeds | at least 0.95 of their rate | 0.987 | 0.990 | `make throughput-dd SEEDS=5` (`throughput_table`, `throughput_table_behind`) |
+| Table jobs at T_out = 256 against the same jobs without a table (below), lowest over 5 seeds | at least 0.95 of their rate | 0.987 | 0.990 | `make throughput-dd SEEDS=5` (`throughput_table`, `throughput_table_behind`) |
 | Line, branch and cover-point coverage of `rtl/dd/`, both builds together | 90%, every cover point | lines 100.0%, branches 99.8% (1 branch missed), 202 of 202 cover points | | `make coverage` (`coverage-dd`) |
 | Proofs (small build, unbounded unless a depth is given) | pass | 20 of 20 pass: 13 proofs unbounded, the ring wait bounded at 20 cycles, 6 cover runs reached | | `make formal` |
 | Mutants of the engine's units | all killed, at most two waived | 26 killed, 3 proved equivalent, 1 waived | | `make mutants` |
@@ -322,6 +322,15 @@ to 450 cycles. Slack is in ps at 2222 ps. The RTL measured is that of commit
 | Routed and synthesized netlists equal to the RTL | proved | equivalent | equivalent | `make equiv BLOCK=dd BUILD=... [NETLIST=...]` |
 | Netlist runs top-level tests | pass | `shapes`, `random` pass, synthesized and routed | the same | `make gate-test BLOCK=dd BUILD=... [NETLIST=...]` |
 | Netlist from X leaves reset with every control output known | pass | pass, synthesized and routed | the same | `make gate-reset BLOCK=dd BUILD=... [NETLIST=...]` |
+
+The table-throughput jobs are each one pass at C = 256, s = 0, k = log2 R and
+T_out = 256 over the same 16-bit rows (L = T_out + 2^k + 7, `IN_PITCH` 576
+bytes), with no R stalls. Table entries are drawn from 0 to 8 samples, so every
+window starts in its row's first beat and ends in the same beat as without a
+table, and the row reads are the same. The table starts a 512-byte block (one
+burst) or lies 64 bytes before a block's end (two bursts). Each job runs alone
+(`throughput_table`) or behind a lead job without a table, and the two-burst
+table also behind a lead with a two-burst table (`throughput_table_behind`).
 
 Both builds are laid out whole from the configuration and constraints file of
 Rousay-HSU, with the block chosen by `BLOCK` (`doc/layout.rst`). The proofs,
