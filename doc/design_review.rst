@@ -188,6 +188,17 @@ These cases were found later by reading the plan and the requirements.
        the oldest undispatched descriptor.
      - ``abort_resume``
      - passes
+   * - S6
+     - An APB access whose setup phase fell in reset completed in the cycle
+       after the release on word 0, so a CONFIG or QSTATUS read returned ID
+       with OKAY, an unmapped read got no PSLVERR and an INTERVAL write got
+       PSLVERR. The engine's bank had been mended for the same case (C1).
+     - medium
+     - An access open at the release is decoded from the held APB inputs
+       and completes in R+2, as in the engine's bank.
+     - ``apb_reset_hold``, with the checker assertion
+       ``a_held_access_at_release`` on every test
+     - passes
 
 Tree dedispersion engine
 ========================

@@ -67,6 +67,15 @@ Features and tests
        reset values (Reset)
      - ``reset_mid_traffic``, ``reset_all_queues``
      - ``rsy_tb`` assertions, host model
+   * - APB accesses set up while ``rst_n`` is low, in the cycle it rises and
+       in the cycle before R, held until they complete, and an ordinary access
+       set up in R: reads of ``CONFIG``, of queue 1's ``QUANTUM``, ``QSTATUS``
+       and ``DESC_SIZE`` and of an unmapped address, writes of ``INTERVAL`` and
+       of the last queue's ``QUANTUM`` (Reset, Registers)
+     - ``apb_reset_hold``
+     - ``apb_pready`` low in reset and high exactly in cycle R+2, PRDATA and
+       PSLVERR of the register tables, each write read back by an ordinary
+       access with the other registers unchanged, no AXI request
    * - Random initial state of datapath registers
      - ``random_init``
      - Reference model

@@ -1,5 +1,5 @@
-// abort at dispatch, counter carry, charge and interval quota tests, included by
-// rsy_queue_tests.svh
+// abort at dispatch, counter carry, charge, interval quota and APB reset hold tests, included
+// by rsy_queue_tests.svh
 
 // credit stalls of each job at the issue stage, which takes jobs in dispatch order
 
@@ -449,6 +449,171 @@ task automatic test_charge_bound();
   queue_closing();
 endtask
 
+// APB accesses set up in reset or in the two cycles of the release window
+
+localparam int unsigned HELD_READY = 2;
+
+typedef struct {
+  bit write;
+  bit [15:0] address;
+  bit [31:0] data;
+  bit [31:0] expected;
+  bit slverr;
+  string name;
+} held_access_t;
+
+bit held_watch = 0;
+bit held_in_reset;
+longint unsigned held_release;
+longint unsigned held_setup;
+longint unsigned held_ready;
+int unsigned held_reset_waits;
+bit [31:0] held_prdata;
+bit held_pslverr;
+
+// samples at the edge are those of the cycle that the edge ends, numbered by cycles
+always @(posedge clk) begin
+  if (held_watch) begin
+    if (in_reset) begin
+      held_in_reset = 1;
+      if (host_if.pready !== 1'b0) fail($sformatf("apb_pready high in reset in cycle %0d", cycles));
+      if (host_if.psel === 1'b1 && host_if.penable === 1'b1) held_reset_waits++;
+    end else if (held_in_reset && held_release == 0) begin
+      held_release = cycles;
+    end
+    if (host_if.psel === 1'b1 && host_if.penable === 1'b0) held_setup = cycles;
+    if (host_if.psel === 1'b1 && host_if.penable === 1'b1 && host_if.pready === 1'b1
+        && held_ready == 0) begin
+      held_ready   = cycles;
+      held_prdata  = host_if.prdata;
+      held_pslverr = host_if.pslverr;
+    end
+  end
+end
+
+// setup is the setup cycle relative to the release cycle R, and rst_n rises in cycle R-2
+task automatic held_access_trial(held_access_t access, int setup);
+  localparam int unsigned RESET_CYCLES = 8;
+  longint unsigned rise;
+  longint unsigned release_cycle;
+  longint unsigned setup_cycle;
+  longint unsigned expected_ready;
+  int unsigned expected_waits;
+  bit [31:0] rdata;
+  bit slverr;
+  bit done = 0;
+  string what = $sformatf("%0s set up in R%0s%0d", access.name, setup < 0 ? "-" : "+",
+                          setup < 0 ? -setup : setup);
+
+  @(negedge clk);
+  rst_n = 0;
+  rise = cycles + RESET_CYCLES;
+  release_cycle = rise + 2;
+  setup_cycle = longint'(release_cycle) + longint'(setup);
+  held_in_reset = 0;
+  held_release = 0;
+  held_setup = 0;
+  held_ready = 0;
+  held_reset_waits = 0;
+  held_watch = 1;
+
+  forever begin
+    if (cycles == rise) rst_n = 1;
+    if (cycles == setup_cycle) begin
+      host.apb.expect_one_wait = setup >= 0;
+      fork
+        begin
+          host.apb.access(access.write, access.address, access.data, rdata, slverr);
+          done = 1;
+        end
+      join_none
+    end
+    if (cycles >= release_cycle) break;
+    @(negedge clk);
+  end
+  for (int unsigned waited = 0; waited < 40 && !done; waited++) @(posedge clk);
+  require(done, $sformatf("%0s: no PREADY within 40 cycles of the release", what));
+  wait (done);
+  @(negedge clk);
+  held_watch = 0;
+  host.apb.expect_one_wait = 1;
+
+  // an access open at the release waits for the third cycle, as does one set up in R
+  expected_ready = release_cycle + HELD_READY;
+  expected_waits = setup < -1 ? -setup - 1 : 0;
+  require(held_release == release_cycle, $sformatf(
+          "%0s: synchronized reset released in cycle %0d, rst_n rose in cycle %0d", what,
+          held_release, rise));
+  require(held_setup == setup_cycle, $sformatf(
+          "%0s: setup phase in cycle %0d, R is cycle %0d", what, held_setup, release_cycle));
+  require(held_reset_waits == expected_waits, $sformatf(
+          "%0s: %0d access cycles in reset, %0d expected", what, held_reset_waits, expected_waits));
+  require(held_ready == expected_ready, $sformatf(
+          "%0s: PREADY in cycle R%0s%0d, expected R+%0d", what,
+          held_ready < release_cycle ? "-" : "+",
+          held_ready < release_cycle ? release_cycle - held_ready : held_ready - release_cycle,
+          HELD_READY));
+  require(held_pslverr == slverr && (access.write || held_prdata == rdata),
+          $sformatf("%0s: driver and monitor disagree on the PREADY cycle", what));
+  require(slverr == access.slverr, $sformatf("%0s: PSLVERR %0b, expected %0b", what, slverr,
+                                             access.slverr));
+  if (!access.write || access.slverr)
+    require(rdata == (access.slverr ? 32'h0 : access.expected), $sformatf(
+            "%0s: PRDATA 0x%08h, expected 0x%08h", what, rdata,
+            access.slverr ? 32'h0 : access.expected));
+
+  // ordinary accesses see the value the held access read or wrote
+  if (!access.slverr)
+    host.apb.read_expect(access.address, access.expected, {what, ": read back"});
+  if (access.write && access.address == RSY_REG_INTERVAL) begin
+    host.apb.read_expect(queue_register(1, RSY_QR_QUANTUM), RSY_QUANTUM_RESET,
+                         {what, ": queue 1 QUANTUM"});
+  end else if (access.write) begin
+    host.apb.read_expect(RSY_REG_INTERVAL, 0, {what, ": INTERVAL"});
+    host.apb.read_expect(queue_register(0, RSY_QR_QUANTUM), RSY_QUANTUM_RESET,
+                         {what, ": queue 0 QUANTUM"});
+  end
+endtask
+
+task automatic test_apb_reset_hold();
+  localparam int unsigned LAST_QUEUE = RSY_QUEUES - 1;
+  bit [31:0] config_value = {
+    8'(BEAT_BYTES), 3'b000, 5'(RSY_BIN_W), 4'(RSY_QUEUES), 4'(RSY_LEVELS), 8'(RSY_H)
+  };
+  int setups[$] = '{-6, -3, -2, -1, 0};
+  held_access_t accesses[$];
+  int unsigned trial = 0;
+  watchdog_limit = cycles + 20000;
+
+  accesses = '{
+      '{0, RSY_REG_CONFIG, 0, config_value, 0, "CONFIG read"},
+      '{0, queue_register(1, RSY_QR_QUANTUM), 0, RSY_QUANTUM_RESET, 0, "queue 1 QUANTUM read"},
+      '{0, queue_register(1, RSY_QR_STATUS), 0, 32'h2, 0, "queue 1 QSTATUS read"},
+      '{0, queue_register(1, RSY_QR_DESC_SIZE), 0, 32'h1, 0, "queue 1 DESC_SIZE read"},
+      '{0, 16'h0040, 0, 32'h0, 1, "unmapped read"},
+      '{1, RSY_REG_INTERVAL, 0, 0, 0, "INTERVAL write"},
+      '{1, queue_register(LAST_QUEUE, RSY_QR_QUANTUM), 0, 0, 0,
+        $sformatf("queue %0d QUANTUM write", LAST_QUEUE)}
+  };
+
+  foreach (setups[s]) begin
+    foreach (accesses[a]) begin
+      held_access_t access = accesses[a];
+      if (access.write && access.address == RSY_REG_INTERVAL) access.data = 32'hc3a5_0f00 + trial;
+      else if (access.write) access.data = 32'h0031_4100 + trial;
+      if (access.write) access.expected = access.address == RSY_REG_INTERVAL ?
+          access.data : access.data & 32'h00ff_ffff;
+      held_access_trial(access, setups[s]);
+      trial++;
+    end
+  end
+
+  require(u_hbm.reads.size() == 0 && u_hbm.write_address.size() == 0,
+          "AXI request with no queue enabled");
+  $display("%0s: %0d accesses set up from R-6 to R, PREADY expected in R+%0d", test_name, trial,
+           HELD_READY);
+endtask
+
 task automatic run_corner_test(string name, output bit found);
   found = 1;
   case (name)
@@ -456,6 +621,7 @@ task automatic run_corner_test(string name, output bit found);
     "isolation_interval": test_isolation_interval();
     "counter_carry": test_counter_carry();
     "charge_bound": test_charge_bound();
+    "apb_reset_hold": test_apb_reset_hold();
     default: found = 0;
   endcase
 endtask
