@@ -50,7 +50,8 @@ COVERAGE_JOBS ?= 4
 COVERAGE_COMPILE := verilator --binary --timing --assert --coverage-line --coverage-user \
   --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -j $(COVERAGE_JOBS) \
   -MAKEFLAGS OPT_FAST=-O0 {files} --top-module {top} -Mdir {build_dir} -o Vtb
-COVERAGE_RUN := {build_dir}/Vtb +verilator+seed+{seed} \
+# the error limit matches the simulator's, so that a listed failure runs to its summary line
+COVERAGE_RUN := {build_dir}/Vtb +verilator+seed+{seed} +verilator+error+limit+1000 \
   +verilator+coverage+file+{run_dir}/coverage.dat {options} {plusargs}
 COVERAGE_RANDOM_INIT := +verilator+rand+reset+2
 COVERAGE_TARGET := 90
@@ -141,7 +142,7 @@ test: tool-check regs-sv
 test-top: tool-check regs-sv
 	$(PYTHON) dv/scripts/run_tests.py $(addprefix --tests ,$(TEST_LIST)) --known $(KNOWN_LIST) \
 	  --out $(BUILD_DIR)/test --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
-	  --json $(BUILD_DIR)/test/top.json \
+	  --json $(BUILD_DIR)/test/top.json $(if $(ONLY),--only $(ONLY)) \
 	  --run '$(SIM_RUN)' --random-init '$(SIM_RANDOM_INIT)' \
 	  --files-large '$(call TB_LISTS,large)' --files-small '$(call TB_LISTS,small)'
 

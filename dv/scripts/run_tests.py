@@ -50,22 +50,84 @@ def read_tests(path):
     return tests
 
 
+# name build [seed=N] "pattern" reason
+KNOWN_ENTRY = re.compile(r'^(\S+)\s+(\S+)\s+(?:seed=(\d+)\s+)?"((?:[^"\\]|\\.)*)"\s*(.*)$')
+
+
 def read_known(path):
     known = {}
     if not os.path.exists(path):
         return known
-    for number, fields in read_rows(path, 3):
-        # an optional seed=N narrows the entry to one seed
-        if fields[2].startswith("seed="):
-            known[(fields[0], fields[1], fields[2][5:])] = " ".join(fields[3:])
-        else:
-            known[(fields[0], fields[1])] = " ".join(fields[2:])
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            text = line.strip()
+            if not text or text.startswith("#"):
+                continue
+            match = KNOWN_ENTRY.match(text)
+            if not match:
+                sys.exit(f'{path}:{number}: expected name build [seed=N] "pattern" reason: {text}')
+            name, build, seed, pattern, reason = match.groups()
+            if build not in BUILDS:
+                sys.exit(f"{path}:{number}: unknown build '{build}'")
+            if not reason:
+                sys.exit(f"{path}:{number}: the entry gives no reason")
+            try:
+                expected = re.compile(pattern)
+            except re.error as error:
+                sys.exit(f"{path}:{number}: pattern {pattern!r}: {error}")
+            key = (name, build, seed) if seed else (name, build)
+            if key in known:
+                sys.exit(f"{path}:{number}: a second entry for {' '.join(key)}")
+            known[key] = {"pattern": expected, "reason": reason, "where": f"{path}:{number}"}
     return known
 
 
-def is_known(known, test):
-    return ((test["name"], test["build"]) in known
-            or (test["name"], test["build"], str(test["seed"])) in known)
+def known_entry(known, test):
+    return (known.get((test["name"], test["build"], str(test["seed"])))
+            or known.get((test["name"], test["build"])))
+
+
+# An error report opens with a severity word and a colon, as in "ERROR: file:12: text",
+# "[40] %Error: file:12: Assertion failed in scope: text" or "file:12: error: text". Warnings
+# and continuation lines are not errors.
+ERROR_LINE = re.compile(r"^(?:\[\s*\d+\]\s*)?(?:%|\*\*\s*)?(?:error|fatal)(?:-[\w-]+)?:"
+                        r"\s*(?P<first>.*)$"
+                        r"|^(?:[^\s:]+:)+\s*(?:error|fatal):\s*(?P<second>.*)$", re.I)
+SOURCE = re.compile(r"^[^\s:]+:\d+:\s*")
+ASSERTION = re.compile(r"^Assertion failed in [^\s:]+:\s*")
+
+
+def reported_errors(text):
+    errors = []
+    for line in text.splitlines():
+        match = ERROR_LINE.match(line)
+        if match:
+            message = match.group("first")
+            if message is None:
+                message = match.group("second")
+            message = SOURCE.sub("", message, count=1)
+            errors.append(ASSERTION.sub("", message, count=1).strip())
+    return errors
+
+
+def known_verdict(test, entry):
+    """Why a failing run is not the failure its entry names, or an empty string."""
+    if test["timed_out"]:
+        return "it timed out"
+    if test["code"] not in (0, 1):
+        return f"the simulator exited with {test['code']}"
+    if test["summary"] is None:
+        return f"it has no 'TEST {test['name']} FAIL with N errors' line"
+    if test["float_problems"]:
+        return "; ".join(test["float_problems"])
+    if not test["errors"]:
+        return "it reported no error"
+    for message in test["errors"]:
+        if not entry["pattern"].fullmatch(message):
+            return f"'{message}' is not the listed failure"
+    if len(test["errors"]) != test["summary"]:
+        return f"it printed {len(test['errors'])} errors and counted {test['summary']}"
+    return ""
 
 
 def expand(template, **values):
@@ -127,15 +189,30 @@ def run_test(test, args):
     with open(log_path) as handle:
         text = handle.read()
     passed_line = re.search(rf"^TEST {re.escape(test['name'])} PASS\b", text, re.M)
+    summary_line = re.compile(rf"TEST {re.escape(test['name'])} FAIL with (\d+) errors")
+    errors = []
+    summaries = []
+    for message in reported_errors(text):
+        match = summary_line.fullmatch(message)
+        if match:
+            summaries.append(int(match.group(1)))
+        else:
+            errors.append(message)
+    test["code"] = code
+    test["errors"] = errors
+    test["summary"] = summaries[0] if len(summaries) == 1 else None
+    test["float_problems"] = []
+    if code is not None and (passed_line or summaries):
+        with open(log_path, "a") as log_handle:
+            test["float_problems"] = float_checks(text, args.float_model, log_handle)
     if code is not None and code != 0:
         reason = f"simulator exited with {code}"
     elif code is not None and not passed_line:
         reason = f"no 'TEST {test['name']} PASS' line"
-    if not reason:
-        with open(log_path, "a") as log_handle:
-            problems = float_checks(text, args.float_model, log_handle)
-        if problems:
-            reason = "; ".join(problems)
+    elif code is not None and errors:
+        reason = f"{len(errors)} errors reported beside the PASS line"
+    elif test["float_problems"]:
+        reason = "; ".join(test["float_problems"])
     test["log"] = log_path
     test["reason"] = reason
     test["seconds"] = time.time() - start
@@ -207,13 +284,23 @@ def main():
             futures = [pool.submit(run_test, test, args) for test in batch]
             for future in concurrent.futures.as_completed(futures):
                 test = future.result()
-                key = (test["name"], test["build"])
-                if test["reason"]:
-                    word = "KNOWN" if is_known(known, test) else "FAIL"
+                entry = known_entry(known, test)
+                if not test["reason"]:
+                    word = "PASS"
+                    detail = "listed as a known failure but passed" if entry else ""
+                elif not entry:
+                    word = "FAIL"
                     detail = test["reason"]
                 else:
-                    word = "PASS"
-                    detail = "listed as a known failure but passed" if is_known(known, test) else ""
+                    why_not = known_verdict(test, entry)
+                    if why_not:
+                        word = "FAIL"
+                        detail = f"listed in {entry['where']}, but {why_not}; {test['reason']}"
+                    else:
+                        word = "KNOWN"
+                        count = len(test["errors"])
+                        detail = (f"{count} {'error' if count == 1 else 'errors'} as listed in "
+                                  f"{entry['where']}")
                 test["word"] = word
                 print(f"{word:5} {test['name']} {test['build']} seed {test['seed']} "
                       f"{test['seconds']:.1f} s {detail} ({test['log']})".rstrip(), flush=True)
