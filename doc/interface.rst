@@ -410,10 +410,48 @@ writer pays for the engine time it takes.
 
 With every queue backlogged and each quantum no larger than the smallest
 spectrum, each queue's share of dispatched bins equals its quantum over the sum
-of quanta. Between two dispatches of a queue whose quantum is at least its
-spectrum size, no other queue is dispatched twice. Fairness is measured over
-64 dispatched spectra as each queue's fraction of the bins, which must lie
-within 0.02 (absolute) of ``QUANTUM_q / sum(QUANTUM)``.
+of quanta. Fairness is measured over 64 dispatched spectra as each queue's
+fraction of the bins, which must lie within 0.02 (absolute) of
+``QUANTUM_q / sum(QUANTUM)``.
+
+The fairness target is met for weights whose deficit round-robin cycle is 64
+spectra long, so that every window holds one whole cycle (``fairness_weights``),
+and for equal quanta on spectra of mixed sizes (``fairness_mixed``). It is
+missed for other legal weights. Each
+round dispatches a queue whose quantum covers its spectrum, but a queue with a
+smaller quantum only in some rounds, so a window that holds more of the rounds
+without those queues gives the larger quanta more than their share. The
+deviations below are the worst over every window of 64 consecutive completions
+after the first 32, with every queue backlogged with 1,024-bin spectra
+(``fairness_window``, which ``make test`` runs as a known failure). They
+depend on the order in which the queues' deficits start, which the descriptor
+read latencies at start-up set, and are those of the seeds that ``make test``
+runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quanta
+     - Large
+     - Small
+   * - 1024, 512, 512, 256, 256, 256, 128, 128 (small build 1024, 512, 128,
+       128)
+     - 0.0260
+     - 0.0223
+   * - 1024, 896, 768, 640, 512, 384, 256, 128
+     - 0.0243
+     - -
+
+A queue q that is ready at each of its visits needs at most
+``ceil((nbins + C) / QUANTUM_q)`` visits for a dispatch, where nbins is the size
+of its head job and C is the sum of the charges subtracted from its deficit
+since its previous dispatch. Every other queue is visited once between two
+visits of q and can be dispatched at each visit, so between two dispatches of
+q no other queue is dispatched more than that number of times. The
+requirements' wait bound of one spectrum from each other queue is therefore met
+only for a queue whose quantum is at least its spectrum size and that is not
+charged. A queue with a quantum of 256 on 1,024-bin spectra waits for four
+dispatches of each other queue (``wait_small_quantum``).
 
 Dispatch copies the descriptor, the queue number and ``QUOTA_SPECTRUM`` into
 the job slot, and every later use of the job's configuration reads the slot.

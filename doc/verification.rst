@@ -97,7 +97,18 @@ Features and tests
        rise of ``STALL_CREDIT`` and the bound is checked with ``STALL_LANE``
    * - DRR shares within 0.02 and the wait bound (Queues and scheduling)
      - ``fairness_weights``, ``fairness_mixed``
-     - Shares over 64 dispatched spectra
+     - Shares over 64 dispatched spectra, and no other queue dispatched twice
+       between two dispatches of a queue whose quantum covers its spectrum
+   * - DRR shares within 0.02 for weights whose round-robin cycle does not
+       fit a 64-spectrum window (Queues and scheduling)
+     - ``fairness_window``, a known failure
+     - Worst deviation over every window of 64 completions after the first
+       32, which fails above 0.02
+   * - Wait of a queue whose quantum is below its spectrum size (Queues and
+       scheduling)
+     - ``wait_small_quantum``
+     - Dispatches of each other queue between two dispatches of the queue,
+       at most ``ceil(nbins / QUANTUM)`` and reaching it
    * - Every charge subtracted once from its own queue's deficit, also when
        charges of one queue come close together (Queues and scheduling)
      - Every test, ``random_queues``

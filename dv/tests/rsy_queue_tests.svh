@@ -2810,6 +2810,185 @@ task automatic test_deficit_saturation();
   $display("FAIRNESS %0s %0.4f", build_name, worst);
 endtask
 
+// 26. unequal quanta whose round-robin cycle is not a whole number of windows
+int unsigned completion_order[$];
+int unsigned responses_seen[QUEUES];
+
+always @(posedge clk) begin
+  for (int q = 0; q < QUEUES; q++) begin
+    if (in_reset) responses_seen[q] = u_hbm.completion_responses[q];
+    else
+      while (responses_seen[q] != u_hbm.completion_responses[q]) begin
+        responses_seen[q]++;
+        completion_order.push_back(q);
+      end
+  end
+end
+
+function automatic int unsigned common_divisor(int unsigned a, int unsigned b);
+  while (b != 0) begin
+    int unsigned rest = a % b;
+    a = b;
+    b = rest;
+  end
+  return a;
+endfunction
+
+task automatic test_fairness_window();
+  localparam int unsigned SKIPPED = 32;
+  int unsigned large_powers[8] = '{1024, 512, 512, 256, 256, 256, 128, 128};
+  int unsigned large_ramp[8] = '{1024, 896, 768, 640, 512, 384, 256, 128};
+  int unsigned small_powers[4] = '{1024, 512, 128, 128};
+  int unsigned nbins = 1024;
+  int unsigned quantum[QUEUES];
+  int unsigned quantum_sum = 0;
+  int unsigned divisor = nbins;
+  int unsigned cycle_spectra;
+  int unsigned measured;
+  int unsigned posted[QUEUES];
+  int unsigned worst_start = 0;
+  int unsigned worst_queue = 0;
+  real worst = 0.0;
+  real worst_share = 0.0;
+  string name;
+  begin_queue_test(2000000);
+  if (!$value$plusargs("FAIRNESS_QUANTA=%s", name)) name = "powers";
+  foreach (quantum[q]) begin
+    if (name == "powers") quantum[q] = (QUEUES == 8) ? large_powers[q%8] : small_powers[q%4];
+    else if (name == "ramp" && QUEUES == 8) quantum[q] = large_ramp[q%8];
+    else quantum[q] = 0;
+  end
+  if (quantum[0] == 0) begin
+    fail($sformatf("%0s: no quanta '%0s' in the %0s build", test_name, name, build_name));
+    return;
+  end
+
+  // one deficit round-robin cycle returns every deficit to its start, and the windows start
+  // at every completion of one cycle
+  foreach (quantum[q]) begin
+    quantum_sum += quantum[q];
+    divisor = common_divisor(divisor, quantum[q]);
+  end
+  cycle_spectra = quantum_sum / divisor;
+  measured = SKIPPED + FAIRNESS_WINDOW + cycle_spectra - 1;
+  $display("%0s: %0s, a round-robin cycle of %0d spectra, windows over completions %0d to %0d",
+           test_name, name, cycle_spectra, SKIPPED, measured - 1);
+
+  u_hbm.set_latency(50, 120);
+  for (int q = 0; q < QUEUES; q++) begin
+    host.setup_queue(q, 7, 4, quantum[q], 0);
+    posted[q] = (measured * quantum[q] + quantum_sum - 1) / quantum_sum + 3;
+    for (int j = 0; j < posted[q]; j++) host.post(make_job(q, nbins, QUIET), 0);
+  end
+  for (int q = 0; q < QUEUES; q++) host.ring(q);
+  completion_order.delete();
+  for (int q = 0; q < QUEUES; q++) host.enable(q);
+  serve_until_done();
+  queue_closing();
+
+  // every queue still holds jobs after the last completion measured
+  begin
+    int unsigned done[QUEUES];
+    foreach (done[q]) done[q] = 0;
+    for (int i = 0; i < measured && i < completion_order.size(); i++) done[completion_order[i]]++;
+    foreach (done[q])
+      require(done[q] < posted[q], $sformatf("queue %0d ran out of jobs inside the windows", q));
+  end
+  require(completion_order.size() >= measured,
+          $sformatf("%0d completions seen, the windows need %0d", completion_order.size(),
+                    measured));
+
+  for (int start = SKIPPED; start + FAIRNESS_WINDOW <= measured; start++) begin
+    int unsigned count[QUEUES];
+    foreach (count[q]) count[q] = 0;
+    for (int i = start; i < start + FAIRNESS_WINDOW; i++) count[completion_order[i]]++;
+    foreach (count[q]) begin
+      real share = real'(count[q]) / real'(FAIRNESS_WINDOW);
+      real target = real'(quantum[q]) / real'(quantum_sum);
+      real deviation = share > target ? share - target : target - share;
+      if (deviation > worst) begin
+        worst = deviation;
+        worst_share = share;
+        worst_start = start;
+        worst_queue = q;
+      end
+    end
+  end
+  $display("%0s: %0s, worst window starts at completion %0d, queue %0d share %0.4f, target %0.4f",
+           test_name, name, worst_start, worst_queue, worst_share,
+           real'(quantum[worst_queue]) / real'(quantum_sum));
+  $display("FAIRNESS %0s %0s %0.4f", build_name, name, worst);
+  if (worst > FAIRNESS_LIMIT)
+    fail($sformatf("%0s %0s: a share is %0.4f from its target over a window of %0d completions, the limit is %0.2f",
+                   test_name, name, worst, FAIRNESS_WINDOW, FAIRNESS_LIMIT));
+endtask
+
+// 27. a queue whose quantum is a quarter of its spectrum beside queues whose quanta cover theirs
+task automatic test_wait_small_quantum();
+  localparam int unsigned SLOW = 0;
+  localparam int unsigned SLOW_JOBS = 8;
+  int unsigned nbins = 1024;
+  int unsigned quantum[QUEUES];
+  int unsigned bound;
+  int unsigned largest[QUEUES];
+  int unsigned reached[QUEUES];
+  int unsigned gaps = 0;
+  int unsigned most = 0;
+  int previous = -1;
+  longint unsigned charged = 0;
+  begin_queue_test(1500000);
+  foreach (quantum[q]) quantum[q] = (q == SLOW) ? 256 : 1024;
+
+  // visits needed to pay for one spectrum, each of which can dispatch every other queue once
+  bound = (nbins + quantum[SLOW] - 1) / quantum[SLOW];
+
+  u_hbm.set_latency(50, 120);
+  for (int q = 0; q < QUEUES; q++) begin
+    int unsigned jobs = (q == SLOW) ? SLOW_JOBS : SLOW_JOBS * bound + 4;
+    host.setup_queue(q, 7, 4, quantum[q], 0);
+    for (int j = 0; j < jobs; j++) host.post(make_job(q, nbins, QUIET), 0);
+  end
+  for (int q = 0; q < QUEUES; q++) host.ring(q);
+  clear_monitors();
+  for (int q = 0; q < QUEUES; q++) host.enable(q);
+  serve_until_done();
+  queue_closing();
+
+  foreach (largest[q]) begin
+    largest[q] = 0;
+    reached[q] = 0;
+  end
+  foreach (dispatches[i]) begin
+    if (dispatches[i].queue != SLOW) continue;
+    if (previous >= 0) begin
+      int unsigned others[QUEUES];
+      foreach (others[q]) others[q] = 0;
+      for (int j = previous + 1; j < i; j++) others[dispatches[j].queue]++;
+      foreach (others[q]) begin
+        if (others[q] > largest[q]) largest[q] = others[q];
+        if (others[q] >= bound) reached[q]++;
+      end
+      gaps++;
+    end
+    previous = i;
+  end
+  foreach (host.completed[i]) charged += host.completed[i].completion[RSY_CW_CHARGE];
+  require(charged == 0, $sformatf("jobs were charged %0d cycles, the bound assumes none", charged));
+  require(gaps == SLOW_JOBS - 1, $sformatf("%0d gaps between dispatches of queue %0d, %0d expected",
+                                           gaps, SLOW, SLOW_JOBS - 1));
+  for (int q = 0; q < QUEUES; q++) begin
+    if (q == SLOW) continue;
+    $display("%0s: queue %0d dispatched at most %0d times between dispatches of queue %0d, %0d of %0d gaps at the bound of %0d",
+             test_name, q, largest[q], SLOW, reached[q], gaps, bound);
+    if (largest[q] > bound)
+      fail($sformatf("%0s: queue %0d dispatched %0d times between dispatches of queue %0d, the bound is %0d",
+                     test_name, q, largest[q], SLOW, bound));
+    require(reached[q] > 0, $sformatf("queue %0d never reached the bound of %0d", q, bound));
+    if (largest[q] > most) most = largest[q];
+  end
+  $display("WAIT %0s %0d, bound %0d", build_name, most, bound);
+endtask
+
 task automatic run_queue_test(string name, output bit found);
   found = 1;
   case (name)
@@ -2838,6 +3017,8 @@ task automatic run_queue_test(string name, output bit found);
     "abort_completion_outstanding": test_abort_completion_outstanding();
     "interval_rewrite": test_interval_rewrite();
     "deficit_saturation": test_deficit_saturation();
+    "fairness_window": test_fairness_window();
+    "wait_small_quantum": test_wait_small_quantum();
     default: begin
       run_corner_test(name, found);
       if (!found) run_abort_test(name, found);

@@ -117,7 +117,9 @@ Slack is in ps at 2222 ps. WC is the slow corner and BC the fast one.
 | Random multi-queue regression, seeds 1000 to 1199 | all pass | 200 of 200 passed | 200 of 200 passed | `make regress SEEDS=200 JOBS=2` |
 | Throughput, one 2^20-bin job (bins per cycle) | at least 0.95 | 0.9993 | 0.9990 | `make test-top` (`throughput`) |
 | Throughput, back-to-back 2^20-bin jobs | at least 0.95 | 0.9997 | 0.9994 | `make test-top` (`throughput_b2b`) |
-| Fairness, worst share deviation, unequal weights | within 0.02 | 0.0000 | 0.0000 | `make test-top` (`fairness_weights`) |
+| Fairness, worst share deviation, unequal weights whose round-robin cycle is one 64-spectrum window (weights 16 12 10 8 6 5 4 3, small 32 16 10 6) | within 0.02 | 0.0000 | 0.0000 | `make test-top` (`fairness_weights`) |
+| Fairness, worst deviation over every 64-completion window, quanta 1024 512 512 256 256 256 128 128 (small 1024 512 128 128) | within 0.02 | 0.0260, missed | 0.0223, missed | `make test-top` (`fairness_window`, seed 4 large, seed 1 small) |
+| The same, quanta 1024 896 768 640 512 384 256 128 | within 0.02 | 0.0243, missed | | `make test-top` (`fairness_window`, seed 2) |
 | Fairness, worst share deviation, mixed sizes | within 0.02 | 0.0174 | 0.0130 | `make test-top` (`fairness_mixed`) |
 | Isolation, backlogged queues, worst cut | below 5% | 1.59% | 3.17% | `make test-top` (`isolation`) |
 | Isolation, the review's sparse flooding case | below 5% | 0.96% | 2.72% | `make test-top` (`isolation_review`) |
@@ -193,6 +195,24 @@ in 1.0.1:
   the candidate FIFO. Over 1,024-cycle intervals the small build's cut is 6.46%
   (`isolation_interval small`, seed 2, listed in
   `dv/tests/known_failures.list`).
+- Fairness over 64 spectra is missed for weights whose deficit round-robin
+  cycle does not fit a window whole. The worst deviation is 0.0260 (large,
+  quanta 1024 512 512 256 256 256 128 128), 0.0243 (large, 1024 896 768 640
+  512 384 256 128) and 0.0223 (small, 1024 512 128 128) against 0.02
+  (`fairness_window`, listed in `dv/tests/known_failures.list`). Each round
+  dispatches queue 0, but the small-quantum queues only in some rounds, so a
+  window that holds more of the rounds without them gives the larger quanta
+  more than their share. The figure depends on the order in which the queues' deficits start:
+  seeds 1 to 7 give 0.0104 to 0.0260 for the first quanta, 0.0191 to 0.0260 for
+  the second (seeds 2 to 7) and 0.0112 to 0.0223 in the small build.
+- The requirements' wait bound of one spectrum from each other queue is met
+  only for a queue whose quantum is at least its spectrum size and that is not
+  charged. A queue needs up to `ceil((nbins + C) / QUANTUM)` visits for a
+  dispatch, where C is the sum of its charges since its previous dispatch, and
+  every other queue can be dispatched at each of those visits (specification,
+  Queues and scheduling). With a quantum of 256 on 1,024-bin spectra a queue
+  waits for four dispatches of each other queue in both builds
+  (`wait_small_quantum`).
 - The small build's margin in the review's isolation case is thin: measured
   over 96 spectra instead of 256 it gives 4.89% at seed 3
   (`isolation_review small 3`).
