@@ -216,9 +216,9 @@ burst once every beat of it is in the buffer.
        one mask. The head mask waits in a register
    * - Issue
      - ``rsy_dd_out_sched``
-     - The lowest row of the head mask whose burst is complete in the buffer
-       is loaded into the AW slot, and the burst is committed in its first
-       offered cycle
+     - The head mask's first row in issue order is loaded into the AW slot
+       once its burst is complete in the buffer, and the burst is committed
+       in its first offered cycle
    * - Row update
      - ``rsy_dd_out_sched``
      - The row's next burst (address, length, beats left), then its start in
@@ -232,9 +232,15 @@ burst once every beat of it is in the buffer.
      - A slot is freed as its beat is accepted on W. B responses are counted
        against the outstanding bursts
 
-Bursts are issued in beat order, and in row order within a beat, so a long
-burst read does not meet the next burst of its bank. A stop withdraws a burst
-not yet offered in its first cycle, and the round queue empties.
+Bursts are issued in beat order. Within a beat they are taken by bank row
+(the row number above bit 1) and then by bank, which orders row r as r with
+bit 1 inverted where bit 2 is set. For every output pitch that is a multiple
+of 64 bytes, this order puts consecutive whole-block bursts in different banks
+in the small build, whose bursts are 16 beats, and lets at most two 8-beat
+bursts of one bank follow each other in the large build. A longer run of reads
+on one bank would keep the held beats of its rows out long enough to stop the
+network. A stop withdraws a burst not yet offered in its first cycle, and the
+round queue empties.
 
 At ``job_start`` the scheduler walks the R rows of super-group 0, one row
 every two cycles, and writes each row's first address and buffer position.
@@ -274,8 +280,8 @@ build 21.
      - ``rsy_dd_out_bank``
      - 8 (2 per bank)
      - 4 (1 per bank)
-     - Four banks, rows p, p + 4, p + 8 .. in bank p mod 4, addressed by row
-       in the bank and beat position
+     - Four banks. Row r is in bank ``r[1:0] ^ {r[2], 0}``, addressed by
+       its bank row ``r[ROW_W-1:2]`` and the beat position
      - The W read wins, then the lowest row's held beat
    * - Table buffer
      - ``rsy_dd_fetch_table``

@@ -122,7 +122,7 @@ unit benches.
 
 Two seeded runs are kept outside CI (``dv/dd/regress.mk``). ``make
 regress-dd`` runs ``random``, ``random_start`` and ``random_faults`` on 50
-seeds per build from seed 3000, and ``make throughput-dd`` runs the seven
+seeds per build from seed 3000, and ``make throughput-dd`` runs the eight
 performance tests on 5 seeds per build from seed 4000 and gives each test's
 lowest, mean and highest figure against its target. ``SEEDS`` sets the number
 of seeds of either. A seed that fails in ``regress-dd`` is kept by adding it
@@ -195,6 +195,15 @@ The math and the data path
        ``start_gap_table`` also prints the gap to the first table AR after
        the B (none when the burst came back before it) and requires the
        first table AR 9 cycles after the descriptor's last beat
+   * - The throughput targets at every residue of ``OUT_PITCH`` modulo 512
+       bytes, on 16-bit rows without R stalls and on 8-bit rows with 25% of
+       R beats stalled (Performance, Descriptor)
+     - ``throughput_pitch``
+     - One job of the Performance shape per residue and row width, each run
+       alone with a random 64-byte ``OUT_BASE`` and B responses 1 to 60
+       cycles after the last W beat. Each rate, from the first row AR to the
+       last output B, is printed and required to be at least 0.90 x 2R.
+       ``make throughput-dd`` gathers the sixteen rates of a run in one row
    * - Random shapes, tables, placements, invalid descriptors and memory
        behaviour
      - ``random`` (five seeds, one of them in the small build only),
@@ -685,7 +694,8 @@ RTL. Each bench's README describes its stand-ins and tests.
    * - ``rsy_dd_out``
      - ``dv/dd/unit/out/``
      - Every AW and W beat, the completion record and its saturation count
-       of the beats written, stops and write errors
+       of the beats written, stops and write errors, and the output rate at
+       every residue of the pitch modulo 512 bytes
    * - ``rsy_dd_regs``
      - ``dv/dd/unit/regs/``
      - Every access, PSLVERR, ``irq`` and the ``regs_*`` outputs against a

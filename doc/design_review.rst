@@ -427,3 +427,18 @@ as ``unit:test``.
        the first table burst being read at validation.
      - ``reg_sample``, ``start_gap``, ``start_gap_table``
      - passes
+   * - C13
+     - One pass at the Performance shape with ``OUT_PITCH`` 8,320 bytes (128
+       mod 512). Rows four apart have the same block alignment, so every
+       round of bursts held rows of one bank only, and W read that bank for
+       32 cycles while its rows' held beats filled and stopped the network.
+       The pass ran at 0.70 (large) and 0.68 (small) of 2R, and the same at
+       384 mod 512. This revises the bank interleave of D3.
+     - medium
+     - Row r is placed in bank ``r[1:0] ^ {r[2], 0}``, and a round's rows
+       are issued by bank row and then by bank instead of in row order. No
+       bank map alone spreads every residue's rounds in the small build
+       while rows go in row order.
+     - ``throughput_pitch`` (every 64-byte residue of the pitch, 16-bit rows
+       without stalls and 8-bit rows with stalls), ``out:rate_pitch``
+     - passes

@@ -4,7 +4,7 @@ DD_REGRESS_OUT = $(BUILD_DIR)/regress-dd
 DD_THROUGHPUT_OUT = $(BUILD_DIR)/throughput-dd
 DD_REGRESS_TESTS ?= random random_start random_faults
 DD_THROUGHPUT_TESTS ?= throughput_wide throughput_wide_stall throughput_narrow_stall \
-  start_gap start_gap_table throughput_table throughput_table_behind
+  start_gap start_gap_table throughput_table throughput_table_behind throughput_pitch
 DD_REGRESS_BASE ?= 3000
 DD_THROUGHPUT_BASE ?= 4000
 DD_SEED_RUNS = $(PYTHON) $(DD_DIR)/scripts/seed_runs.py

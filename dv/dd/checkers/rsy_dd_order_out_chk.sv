@@ -37,6 +37,11 @@ module rsy_dd_order_out_chk #(
 );
   localparam int SLOTS = BANKS << SLOT_W;
 
+  // row r in bank r[1:0] ^ {r[2], 0}, at bank row r / BANKS
+  function automatic int slot_of(int row, int pos);
+    return (((row % BANKS) ^ ((row / BANKS) % 2 * 2)) << SLOT_W) | (row / BANKS << POS_W) | pos;
+  endfunction
+
   typedef struct packed {
     logic [ROW_W-1:0] row;
     logic [POS_W-1:0] pos;
@@ -105,8 +110,7 @@ module rsy_dd_order_out_chk #(
     burst_short = 1'b0;
     if (aw_output) begin
       for (int beat = 0; beat <= int'(axi_awlen); beat++) begin
-        slot = (int'(cand_row) % BANKS << SLOT_W) | (int'(cand_row) / BANKS << POS_W) |
-            ((int'(axi_awaddr[BEAT_SHIFT+:POS_W]) + beat) % (1 << POS_W));
+        slot = slot_of(int'(cand_row), (int'(axi_awaddr[BEAT_SHIFT+:POS_W]) + beat) % (1 << POS_W));
         if (!full_q[slot] || taken_q[slot]) burst_short = 1'b1;
       end
     end
@@ -164,8 +168,7 @@ module rsy_dd_order_out_chk #(
         end
       end
       if (w_output && reads_q.size() != 0) begin
-        slot = (int'(reads_q[0].row) % BANKS << SLOT_W) |
-            (int'(reads_q[0].row) / BANKS << POS_W) | int'(reads_q[0].pos);
+        slot = slot_of(int'(reads_q[0].row), int'(reads_q[0].pos));
         full_q[slot] <= 1'b0;
         taken_q[slot] <= 1'b0;
         void'(reads_q.pop_front());

@@ -1,5 +1,5 @@
-// start, stop and register timing tests, included in the body of rsy_dd_tb after
-// rsy_dd_reg_tests.svh
+// start, stop and register timing tests and the throughput over output pitches, included in the
+// body of rsy_dd_tb after rsy_dd_reg_tests.svh
 
 `ifndef RSY_NETLIST
 // these use the restart and abort helpers of the error tests, which the netlist build leaves out
@@ -904,6 +904,71 @@ task automatic test_stop_table();
 endtask
 `endif
 
+// throughput over output pitches
+
+localparam int unsigned PITCH_RESIDUES = RSY_DD_BLOCK_BYTES / 64;
+localparam int unsigned PITCH_TOUT = 4096;
+localparam int unsigned PITCH_ROOM = 64;
+localparam int unsigned PITCH_SHIFT = 4;
+localparam real PITCH_TARGET = 0.90;
+
+// One job of the Performance shape per residue of OUT_PITCH modulo 512 bytes, each alone, on
+// input rows shared by every residue of the row width.
+task automatic pitch_sweep(bit narrow);
+  int unsigned stalls = narrow ? 25 : 0;
+  int unsigned rows[][];
+  rsy_dd_desc_t desc = shape(8, 0, LOG2R, PITCH_TOUT, narrow, PITCH_SHIFT);
+  longint unsigned in_base;
+  longint unsigned wait_before;
+  longint unsigned wait_after;
+
+  desc.len += PITCH_ROOM;
+  desc.in_pitch = (longint'(desc.len) * (narrow ? 1 : 2) + 63) / 64 * 64;
+  random_rows(256, desc.len, 0, narrow ? 255 : 65535, rows);
+  in_base = host.allocate(256 * desc.in_pitch);
+  host.write_rows(in_base, desc.in_pitch, rows, narrow);
+
+  // the memory model draws the B latency from one cycle up, so its top of 60 stands for 20 to 60
+  target_memory(stalls);
+  u_hbm.set_b_latency(60);
+
+  for (int unsigned n = 0; n < PITCH_RESIDUES; n++) begin
+    int unsigned residue = 64 * n;
+    string name = $sformatf("%0d-bit rows, OUT_PITCH %0d mod 512", narrow ? 8 : 16, residue);
+    rsy_dd_job job;
+    real rate;
+    desc.tag = rnd.next();
+    desc.in_base = in_base;
+    desc.out_pitch = 2 * PITCH_TOUT + residue;
+    desc.out_base = host.allocate(256 * desc.out_pitch, 4096, 64 * rnd.range(0, 63));
+    job = host.new_job(name, desc, rows, no_entries);
+    require(job.model.rule == 0, $sformatf("%0s breaks rule %0d", name, job.model.rule));
+
+    watchdog_limit = cycles + 400000;
+    host.read64(RSY_DD_REG_WAIT_OUT_LO, wait_before);
+    host.post_descriptor(job);
+    host.wait_all();
+    host.read64(RSY_DD_REG_WAIT_OUT_LO, wait_after);
+    require(job.status == RSY_DD_ST_OK && job.row_read_seen && job.output_b_seen, $sformatf(
+            "%0s did not complete normally", name));
+    rate = job.output_b_seen ? output_rate(job) : 0.0;
+    $display("THROUGHPUT %0s %0s %0.3f samples per cycle, %0.4f of 2R (target %0.2f), OUT_PITCH %0d mod 512, %0d-bit rows, %0d%% R stalls, %0d cycles, %0d waiting for the output",
+             test_name, build_name, rate, rate / (2 * ROWS), PITCH_TARGET, residue,
+             narrow ? 8 : 16, stalls, job.last_output_b - job.first_row_offer + 1,
+             wait_after - wait_before);
+    require(rate >= PITCH_TARGET * 2 * ROWS, $sformatf(
+            "%0s: %0.4f of 2R is below %0.2f", name, rate / (2 * ROWS), PITCH_TARGET));
+  end
+endtask
+
+task automatic test_throughput_pitch();
+  host.poll_cycles = 256;
+  start_engine(2);
+  pitch_sweep(0);
+  pitch_sweep(1);
+  finish_jobs();
+endtask
+
 task automatic run_timing_tests(input string name, output bit handled);
   handled = 1;
   case (name)
@@ -914,6 +979,7 @@ task automatic run_timing_tests(input string name, output bit handled);
     "stop_drain": test_stop_drain();
     "stop_table": test_stop_table();
 `endif
+    "throughput_pitch": test_throughput_pitch();
     default: handled = 0;
   endcase
 endtask

@@ -99,13 +99,14 @@ module rsy_dd_out_slot_formal (
     .release_sat   (release_sat)
   );
 
-  // the watched slot: bank, then the bank word {row above the bank bits, position}
+  // the watched slot: bank, then the bank word {bank row, position}, and the output row
+  // kept there
   logic [1:0] watch_bank_q;
   logic [5:0] watch_addr_q;
   logic [ROW_W-1:0] watch_row;
   logic [POS_W-1:0] watch_pos;
 
-  assign watch_row = {watch_addr[5], watch_bank};
+  assign watch_row = {watch_addr[5], watch_bank ^ {watch_addr[5], 1'b0}};
   assign watch_pos = watch_addr[4:0];
 
   always_ff @(posedge clk) begin

@@ -50,8 +50,15 @@ module rsy_dd_out_buf (
 
   reg [1:0] read_bank_q;
 
+  wire [1:0] read_bank;
+  wire [1:0] release_bank;
   wire [BANKS*DW-1:0] bank_data;
   wire [BANKS*SAT_W-1:0] bank_sat;
+
+  // Rows four apart share a round at some output pitches, so row r is kept in bank
+  // r[1:0] ^ {r[2], 0}, at bank row r[ROW_W-1:2].
+  assign read_bank = read_row[1:0] ^ {read_row[2], 1'b0};
+  assign release_bank = release_row[1:0] ^ {release_row[2], 1'b0};
 
   genvar bank;
   genvar sub;
@@ -64,13 +71,15 @@ module rsy_dd_out_buf (
       wire [ROWS*SAT_W-1:0] sat;
       wire [ROWS-1:0] take;
 
-      // rows p, p + 4, p + 8 .. share a bank
+      // bank row sub holds output row {sub, bank ^ {sub[0], 0}}
       for (sub = 0; sub < ROWS; sub = sub + 1) begin : g_sub
-        assign valid[sub] = hold_valid[sub*BANKS+bank];
-        assign data[sub*DW+:DW] = hold_data[(sub*BANKS+bank)*DW+:DW];
-        assign pos[sub*POS_W+:POS_W] = hold_pos[(sub*BANKS+bank)*POS_W+:POS_W];
-        assign sat[sub*SAT_W+:SAT_W] = hold_sat[(sub*BANKS+bank)*SAT_W+:SAT_W];
-        assign hold_take[sub*BANKS+bank] = take[sub];
+        localparam integer HELD = sub * BANKS + (bank ^ ((sub % 2) * 2));
+
+        assign valid[sub] = hold_valid[HELD];
+        assign data[sub*DW+:DW] = hold_data[HELD*DW+:DW];
+        assign pos[sub*POS_W+:POS_W] = hold_pos[HELD*POS_W+:POS_W];
+        assign sat[sub*SAT_W+:SAT_W] = hold_sat[HELD*SAT_W+:SAT_W];
+        assign hold_take[HELD] = take[sub];
       end
 
       rsy_dd_out_bank u_bank (
@@ -82,12 +91,12 @@ module rsy_dd_out_buf (
         .hold_pos     (pos),
         .hold_sat     (sat),
         .hold_take    (take),
-        .read         (read && (read_row[1:0] == bank)),
+        .read         (read && (read_bank == bank)),
         .read_row     (read_row[ROW_W-1:2]),
         .read_pos     (read_pos),
         .read_data    (bank_data[bank*DW+:DW]),
         .read_sat     (bank_sat[bank*SAT_W+:SAT_W]),
-        .release_valid(release_valid && (release_row[1:0] == bank)),
+        .release_valid(release_valid && (release_bank == bank)),
         .release_row  (release_row[ROW_W-1:2]),
         .release_pos  (release_pos)
       );
@@ -111,7 +120,7 @@ module rsy_dd_out_buf (
     if (!rst_n) begin
       read_bank_q <= 2'd0;
     end else if (read) begin
-      read_bank_q <= read_row[1:0];
+      read_bank_q <= read_bank;
     end
   end
 

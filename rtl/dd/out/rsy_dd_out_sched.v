@@ -145,6 +145,7 @@ module rsy_dd_out_sched (
   reg [BA_W-1:0] u3_row_next_q;
 
   reg [ROW_W-1:0] pick;
+  reg [ROW_W-1:0] ranked;
   reg [R-1:0] avail;
 
   wire round_valid;
@@ -203,12 +204,15 @@ module rsy_dd_out_sched (
   assign rounds_empty = !round_valid && (head_q == {R{1'b0}});
   assign round_room = round_in_ready && (round_count != ROUND_ALMOST);
 
-  // the lowest row of the round not yet issued
+  // The round's rows go by bank row, then by bank, which ranks row r as r with bit 1
+  // inverted where bit 2 is set. In row order some output pitches put the bursts of one
+  // bank back to back, and its rows' writes then stall the network.
   always @(*) begin
     pick = {ROW_W{1'b0}};
     for (row = R - 1; row >= 0; row = row - 1) begin
-      if (head_q[row]) begin
-        pick = row[ROW_W-1:0];
+      ranked = row[ROW_W-1:0] ^ {{(ROW_W - 2) {1'b0}}, row[2], 1'b0};
+      if (head_q[ranked]) begin
+        pick = ranked;
       end
     end
   end

@@ -588,7 +588,7 @@ module rsy_dd_out_tb;
         w_ready_pct = 40;
         latency_max = 400;
       end
-      "rate", "rate_stagger": begin
+      "rate", "rate_stagger", "rate_pitch": begin
         tree_gap_pct = 0;
         drop_pct = 0;
         aw_ready_pct = 100;
@@ -714,6 +714,19 @@ module rsy_dd_out_tb;
                  rows_of(j) * j.tout, last_b_cycle - first_pair_cycle, rate);
         $display("      network stalled %0d cycles", tree_stalls);
         if (rate < 0.90) fail($sformatf("rate %.3f below 0.90", rate));
+      end
+      "rate_pitch": begin
+        // one job for each pitch residue modulo 512 bytes
+        for (int pad = 0; pad < 8; pad++) begin
+          j = make_job(pad + 1, 8, 4096, pad, 0);
+          run_job(j);
+          rate = real'(longint'(rows_of(j)) * j.tout) / real'(last_b_cycle - first_pair_cycle) /
+            real'(2 * R);
+          $display("rate_pitch: pitch %0d mod 512, %.3f of 2R, network stalled %0d cycles",
+                   j.pitch % 512, rate, tree_stalls);
+          if (rate < 0.90)
+            fail($sformatf("pitch %0d mod 512: rate %.3f below 0.90", j.pitch % 512, rate));
+        end
       end
       "reset": begin
         j = make_job(1, LOG2R + 2, 16 * S, 2, 0);
