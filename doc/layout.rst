@@ -142,7 +142,10 @@ Rousay-HSU
 ----------
 
 Figures from ``make pnr BUILD=large`` and ``make pnr BUILD=small``, in ps for
-slack.
+slack. Both runs were made on one exported copy of commit c1a3ddb, the last
+change of Rousay-HSU's RTL, so that synthesis, the layout and the netlist
+checks read the same RTL. The run time is that of the flow's stages, on four
+cores of a shared machine, and the memory is the flow's peak.
 
 .. list-table::
    :header-rows: 1
@@ -151,23 +154,23 @@ slack.
      - large
      - small
    * - Setup WNS, TNS at WC
-     - 465.8, 0.0
-     - 437.0, 0.0
+     - 408.1, 0.0
+     - 423.9, 0.0
    * - Hold WNS, TNS at WC
-     - 41.4, 0.0
-     - 44.7, 0.0
+     - 41.9, 0.0
+     - 44.4, 0.0
    * - Setup WNS, TNS at BC
-     - 1081.2, 0.0
-     - 1059.0, 0.0
+     - 1047.8, 0.0
+     - 1055.8, 0.0
    * - Hold WNS, TNS at BC
-     - 14.1, 0.0
+     - 13.7, 0.0
      - 12.1, 0.0
    * - Area, utilization
-     - 93,413 um2, 47%
-     - 48,135 um2, 47%
+     - 93,014 um2, 47%
+     - 48,174 um2, 47%
    * - Cells (macros)
-     - 275,096 (44)
-     - 144,528 (23)
+     - 271,058 (44)
+     - 143,891 (23)
    * - Router DRC violations
      - 0
      - 0
@@ -175,13 +178,18 @@ slack.
      - 0
      - 0
    * - Routed nets
-     - 290,019 of 290,019
-     - 151,992 of 151,992
+     - 285,973 of 285,973
+     - 151,354 of 151,354
+   * - Port bits with a minimum and a maximum delay
+     - 1,339 of 1,339
+     - 791 of 791
+   * - Flow run time, peak memory
+     - 9.4 min, 3.7 GB
+     - 5.2 min, 2.6 GB
 
-``make pnr BUILD=large`` and ``make pnr BUILD=small``, run again on commit
-6accd02 after the block choice was added to the configuration, gave the
-figures above unchanged, with every port bit but the clock constrained (1,339
-large, 791 small).
+Synthesis of the same copy gave +250.0 ps of setup slack at WC and 234,256
+cells (58,758 registers) for the large build, and +122.0 ps and 124,063 cells
+(31,715 registers) for the small one (``make synth``, ``make synth-small``).
 
 Dedispersion engine
 -------------------

@@ -756,7 +756,8 @@ are outside this check (see ``tools/README.rst``).
 On 2 threads each equivalence run took between 1 and 5 minutes, depending on
 the load of the machine. Both the equivalence check and ``gate-test`` fail on
 a copy of the small synthesized netlist in which 20 XOR cells were
-deliberately changed to XNOR.
+deliberately changed to XNOR. The results below are those of the netlists of
+commit c1a3ddb, synthesized and laid out from one exported copy.
 
 .. list-table::
    :header-rows: 1

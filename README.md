@@ -128,14 +128,14 @@ Slack is in ps at 2222 ps. WC is the slow corner and BC the fast one.
 | Isolation, sparse flooding queue at equal quanta, no interval quota | below 5% | 7.61%, missed | 13.52%, missed | `make test-top` (`isolation_sparse`) |
 | Sums against the bit-exact model | exact | exact | exact | `make test-top` (every test) |
 | Sums against the float64 model | within N/2 LSB | met | met | `make test-top` (`all_sums`) |
-| Synthesis, worst setup slack at WC | 0 or more | +236.3 | +109.1 | `make synth`, `make synth-small` |
-| Synthesis, area and cells (registers) | | 87,819 um2, 234,084 (58,757) | 45,380 um2, 124,260 (31,714) | `make synth`, `make synth-small` |
-| Layout, setup WNS and TNS at WC | 0 or more | +465.8, 0.0 | +437.0, 0.0 | `make pnr BUILD=large`, `make pnr BUILD=small` |
-| Layout, hold WNS and TNS at WC | 0 or more | +41.4, 0.0 | +44.7, 0.0 | the same |
-| Layout, setup WNS and TNS at BC | 0 or more | +1081.2, 0.0 | +1059.0, 0.0 | the same |
-| Layout, hold WNS and TNS at BC | 0 or more | +14.1, 0.0 | +12.1, 0.0 | the same |
-| Layout, area, utilization and cells (macros) | | 93,413 um2, 47%, 275,096 (44) | 48,135 um2, 47%, 144,528 (23) | the same |
-| Layout, routed nets, router DRC violations, wiring faults | every net, 0, 0 | 290,019 of 290,019, 0, 0 | 151,992 of 151,992, 0, 0 | the same |
+| Synthesis, worst setup slack at WC | 0 or more | +250.0 | +122.0 | `make synth`, `make synth-small` |
+| Synthesis, area and cells (registers) | | 87,830 um2, 234,256 (58,758) | 45,381 um2, 124,063 (31,715) | `make synth`, `make synth-small` |
+| Layout, setup WNS and TNS at WC | 0 or more | +408.1, 0.0 | +423.9, 0.0 | `make pnr BUILD=large`, `make pnr BUILD=small` |
+| Layout, hold WNS and TNS at WC | 0 or more | +41.9, 0.0 | +44.4, 0.0 | the same |
+| Layout, setup WNS and TNS at BC | 0 or more | +1047.8, 0.0 | +1055.8, 0.0 | the same |
+| Layout, hold WNS and TNS at BC | 0 or more | +13.7, 0.0 | +12.1, 0.0 | the same |
+| Layout, area, utilization and cells (macros) | | 93,014 um2, 47%, 271,058 (44) | 48,174 um2, 47%, 143,891 (23) | the same |
+| Layout, routed nets, router DRC violations, wiring faults | every net, 0, 0 | 285,973 of 285,973, 0, 0 | 151,354 of 151,354, 0, 0 | the same |
 | Routed netlist equal to the RTL | proved | equivalent | equivalent | `make equiv BUILD=... NETLIST=build/pnr/BUILD/rsy_top.v` |
 | Netlist runs a top-level test | pass | `all_sums`, `random_spectra` pass, synthesized and routed | pass, synthesized and routed | `make gate-test BUILD=... [NETLIST=...]` |
 | Netlist from X leaves reset with every control output known | pass | pass, synthesized and routed | pass, synthesized and routed | `make gate-reset BUILD=... [NETLIST=...]` |
@@ -223,7 +223,7 @@ in 1.0.1:
 - The gate-level runs use no cell timing, and the netlist build of the
   testbench leaves out the bound checkers, the cover module and every test
   that reads nets inside the block.
-- The fast corner's hold margin is 14.1 ps (large) and 12.1 ps (small). The
+- The fast corner's hold margin is 13.7 ps (large) and 12.1 ps (small). The
   RAM macros have one Liberty view, which is timed at both corners.
 - The completion record's charge field is checked for every job against the
   credit stalls that the testbench counts on the issue stage's internal
