@@ -71,9 +71,18 @@ returned words load the descriptor registers, which stay still while
 ``rsy_dd_job_check`` applies the validity rules over three stages. A checked
 descriptor is held, and it becomes the running job once the previous job's
 completion B has returned and no row read of it is outstanding, while ENABLE is
-set and the ring is neither halted nor aborting.
+set and the ring is neither halted nor aborting. ENABLE falls a cycle after the
+PREADY cycle of the CTRL write that clears it, so ``rsy_dd_regs`` also flags
+that write in its PREADY cycle (``regs_enable_clear``) and no job starts then.
+The flag is decoded in the access's first cycle, from APB inputs that hold
+until PREADY, so it reaches the start logic straight from a register.
 A held descriptor with Table set is shown to the row fetch so that its first
-table burst can be read early.
+table burst can be read early. An abort or a withdrawing ``DESC_TAIL`` write
+discards the held descriptor in the cycle after the write's PREADY, a cycle
+before the preview falls, so in that cycle the held request waits
+(``job_next_wait``). Every ``DESC_TAIL`` write makes it wait, which keeps the
+16-bit withdrawal compare off the AR channel at the cost of one cycle for a
+first burst due in that cycle.
 
 ``rsy_dd_regs`` takes the APB address in the setup phase and answers with one
 wait state. Each 64-bit counter is an ``rsy_dd_regs_counter`` whose high half

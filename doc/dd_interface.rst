@@ -495,7 +495,10 @@ descriptor is validated, with its AR first offered 9 cycles after the
 descriptor's last R beat, or later while another AR waits for ``axi_arready``
 or a table read of the running job waits to be offered, so a descriptor that
 is held in time has its first table burst back before the B. When that burst
-returns after the B, the first row AR waits for its last beat.
+returns after the B, the first row AR waits for its last beat. A
+``DESC_TAIL`` write with PREADY in cycle P, which could withdraw the held
+descriptor, keeps its first table AR from being first offered in cycle P+2, so
+an AR due then is first offered a cycle later.
 
 Completion
 ----------
@@ -510,7 +513,10 @@ Controls
 --------
 
 ``CTRL.ENABLE`` gates descriptor fetch and job start. A running job completes
-when ENABLE is cleared.
+when ENABLE is cleared. No job starts after the PREADY cycle P of a CTRL write
+that clears ENABLE, as every write of ABORT does, until ENABLE is set again. A
+job can still start in cycle P, and ENABLE reads 0 from cycle P+1 (see Register
+reads).
 
 A descriptor read whose AR has not been offered is withdrawn when ENABLE is
 cleared, when ABORT is written and when the ring halts. No descriptor AR is
@@ -533,7 +539,7 @@ Writing 1 to ``CTRL.ABORT`` aborts the engine:
   descriptor read is still outstanding if its last R beat comes in cycle P or
   later. One whose last beat came earlier has returned, so an error response
   on it halts the ring. A table read of a discarded descriptor is dropped
-  when it returns.
+  when it returns, and no table AR of it is first offered later than P+1.
 * ``STATUS.ABORT_DONE`` and ``IRQ_STATUS.ABORT_DONE`` are set once no job is
   running and no read or write is outstanding. Until then the engine neither
   fetches nor starts a job, whatever ENABLE holds.
@@ -558,8 +564,8 @@ has not started by then is withdrawn:
   not halt the ring. A read whose last R beat came in cycle P-1 or earlier has
   returned before the write, and an error response on it halts the ring as
   usual.
-* a held descriptor is discarded, and its table reads still outstanding are
-  dropped when they return.
+* a held descriptor is discarded. A table AR of it is first offered in cycle
+  P+1 at the latest, and every table read of it is dropped when it returns.
 
 A job whose start is in cycle P+1 or earlier runs and completes as usual. Its
 start is the cycle from which its completion record counts its cycles. A

@@ -94,7 +94,9 @@ module rsy_dd_top (
   wire regs_enable;
   wire regs_abort;
   wire regs_enable_set;
+  wire regs_enable_clear;
   wire regs_ring_write;
+  wire regs_tail_write;
   wire [RSY_DD_AXI_AW-1:0] regs_desc_base;
   wire [RSY_DD_DSIZE_W-1:0] regs_desc_size;
   wire [RSY_DD_DPTR_W-1:0] regs_desc_tail;
@@ -135,6 +137,7 @@ module rsy_dd_top (
   wire [RSY_DD_AXI_AW-1:0] job_next_table_base;
   wire [3:0] job_next_c;
   wire job_next_discard;
+  wire job_next_wait;
   wire job_desc_req;
   wire [RSY_DD_AXI_AW-1:0] job_desc_addr_req;
 
@@ -232,7 +235,9 @@ module rsy_dd_top (
     .regs_enable        (regs_enable),
     .regs_abort         (regs_abort),
     .regs_enable_set    (regs_enable_set),
+    .regs_enable_clear  (regs_enable_clear),
     .regs_ring_write    (regs_ring_write),
+    .regs_tail_write    (regs_tail_write),
     .regs_desc_base     (regs_desc_base),
     .regs_desc_size     (regs_desc_size),
     .regs_desc_tail     (regs_desc_tail)
@@ -244,7 +249,9 @@ module rsy_dd_top (
     .regs_enable        (regs_enable),
     .regs_abort         (regs_abort),
     .regs_enable_set    (regs_enable_set),
+    .regs_enable_clear  (regs_enable_clear),
     .regs_ring_write    (regs_ring_write),
+    .regs_tail_write    (regs_tail_write),
     .regs_desc_base     (regs_desc_base),
     .regs_desc_size     (regs_desc_size),
     .regs_desc_tail     (regs_desc_tail),
@@ -298,6 +305,7 @@ module rsy_dd_top (
     .job_next_table_base(job_next_table_base),
     .job_next_c         (job_next_c),
     .job_next_discard   (job_next_discard),
+    .job_next_wait      (job_next_wait),
     .job_desc_req       (job_desc_req),
     .job_desc_addr_req  (job_desc_addr_req)
   );
@@ -330,6 +338,7 @@ module rsy_dd_top (
     .job_next_table_base(job_next_table_base),
     .job_next_c         (job_next_c),
     .job_next_discard   (job_next_discard),
+    .job_next_wait      (job_next_wait),
     .job_desc_req       (job_desc_req),
     .job_desc_addr_req  (job_desc_addr_req),
     .rtn_tag_free       (rtn_tag_free),

@@ -363,6 +363,7 @@ module rsy_dd_fetch_table_chk (
   input logic flip,
   input logic job_go,
   input logic job_next_table,
+  input logic job_next_wait,
   input logic tab_rd_valid,
   input logic tab_rd_ready,
   input logic beat_keep
@@ -377,6 +378,10 @@ module rsy_dd_fetch_table_chk (
   a_held_take_held :
   assert property (@(posedge clk) disable iff (!rst_n)
     tab_take && (req_half_q != run_half_q) |-> job_next_table || flip);
+
+  a_held_take_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tab_take && (req_half_q != run_half_q) && !flip |-> !job_next_wait);
 
   a_order_room :
   assert property (@(posedge clk) disable iff (!rst_n) tab_take |-> order_ready);
@@ -397,6 +402,7 @@ bind rsy_dd_fetch_table rsy_dd_fetch_table_chk u_table_chk (
   .flip           (flip),
   .job_go         (job_go),
   .job_next_table (job_next_table),
+  .job_next_wait  (job_next_wait),
   .tab_rd_valid   (tab_rd_valid),
   .tab_rd_ready   (tab_rd_ready),
   .beat_keep      (beat_keep)

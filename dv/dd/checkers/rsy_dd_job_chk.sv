@@ -9,7 +9,9 @@ module rsy_dd_job_chk #(
   input logic regs_enable,
   input logic regs_abort,
   input logic regs_enable_set,
+  input logic regs_enable_clear,
   input logic regs_ring_write,
+  input logic regs_tail_write,
   input logic [DSIZE_W-1:0] regs_desc_size,
   input logic [PTR_W-1:0] regs_desc_tail,
   input logic fetch_desc_ack,
@@ -37,11 +39,13 @@ module rsy_dd_job_chk #(
   input logic job_next_table,
   input logic job_table,
   input logic job_next_discard,
+  input logic job_next_wait,
   input logic job_desc_req,
   input logic [AW-1:0] job_desc_addr_req,
   input logic [PTR_W-1:0] fetch_ptr_q,
   input logic [PTR_W-1:0] desc_index_q,
   input logic held_q,
+  input logic pull,
   input logic desc_out_q,
   input logic desc_stop,
   input logic stale_q,
@@ -104,8 +108,8 @@ module rsy_dd_job_chk #(
 
   a_start_allowed :
   assert property (@(posedge clk) disable iff (!rst_n)
-    job_start |-> $past(regs_enable && !regs_abort && !regs_ring_write && !job_halt_desc
-                        && !job_halt_completion && !abort_busy_q));
+    job_start |-> $past(regs_enable && !regs_enable_clear && !regs_abort && !regs_ring_write
+                        && !job_halt_desc && !job_halt_completion && !abort_busy_q));
 
   a_done_active :
   assert property (@(posedge clk) disable iff (!rst_n) out_done |-> job_active);
@@ -191,6 +195,15 @@ module rsy_dd_job_chk #(
   a_discard_preview :
   assert property (@(posedge clk) disable iff (!rst_n) job_next_discard |-> !job_next_table && !held_q);
 
+  // the held descriptor is discarded only in a cycle in which its table read waits
+  a_discard_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    held_q && (regs_abort || regs_ring_write || pull) |-> job_next_wait);
+
+  a_wait_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_next_wait |-> held_q && (regs_abort || regs_ring_write || regs_tail_write));
+
   a_busy_active :
   assert property (@(posedge clk) disable iff (!rst_n) job_active |=> job_busy);
 
@@ -222,7 +235,9 @@ bind rsy_dd_job rsy_dd_job_chk #(
   .regs_enable        (regs_enable),
   .regs_abort         (regs_abort),
   .regs_enable_set    (regs_enable_set),
+  .regs_enable_clear  (regs_enable_clear),
   .regs_ring_write    (regs_ring_write),
+  .regs_tail_write    (regs_tail_write),
   .regs_desc_size     (regs_desc_size),
   .regs_desc_tail     (regs_desc_tail),
   .fetch_desc_ack     (fetch_desc_ack),
@@ -250,11 +265,13 @@ bind rsy_dd_job rsy_dd_job_chk #(
   .job_next_table     (job_next_table),
   .job_table          (job_table),
   .job_next_discard   (job_next_discard),
+  .job_next_wait      (job_next_wait),
   .job_desc_req       (job_desc_req),
   .job_desc_addr_req  (job_desc_addr_req),
   .fetch_ptr_q        (fetch_ptr_q),
   .desc_index_q       (desc_index_q),
   .held_q             (held_q),
+  .pull               (pull),
   .desc_out_q         (desc_out_q),
   .desc_stop          (desc_stop),
   .stale_q            (stale_q),

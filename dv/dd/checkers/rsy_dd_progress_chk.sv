@@ -148,6 +148,7 @@ module rsy_dd_progress_job_chk #(
   input logic clk,
   input logic rst_n,
   input logic regs_enable,
+  input logic regs_enable_clear,
   input logic regs_abort,
   input logic regs_ring_write,
   input logic pull,
@@ -166,8 +167,10 @@ module rsy_dd_progress_job_chk #(
   logic idle_after_done_q;
   logic [CHECK_CYCLES-1:0] check_q;
 
-  // software leaves the engine alone: enabled, no abort, ring write or withdrawn slot
-  assign quiet = regs_enable && !regs_abort && !regs_ring_write && !pull && !abort_busy_q;
+  // software leaves the engine alone: enabled, no disabling write, abort, ring write or
+  // withdrawn slot
+  assign quiet = regs_enable && !regs_enable_clear && !regs_abort && !regs_ring_write && !pull
+      && !abort_busy_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -343,21 +346,22 @@ bind rsy_dd_out_rec rsy_dd_progress_rec_chk #(
 );
 
 bind rsy_dd_job rsy_dd_progress_job_chk u_progress_chk (
-  .clk            (clk),
-  .rst_n          (rst_n),
-  .regs_enable    (regs_enable),
-  .regs_abort     (regs_abort),
-  .regs_ring_write(regs_ring_write),
-  .pull           (pull),
-  .abort_busy_q   (abort_busy_q),
-  .halted         (halted),
-  .held_q         (held_q),
-  .read_ok        (read_ok),
-  .fetch_rows_idle(fetch_rows_idle),
-  .out_done       (out_done),
-  .out_done_resp  (out_done_resp),
-  .job_active     (job_active),
-  .job_start      (job_start)
+  .clk              (clk),
+  .rst_n            (rst_n),
+  .regs_enable      (regs_enable),
+  .regs_enable_clear(regs_enable_clear),
+  .regs_abort       (regs_abort),
+  .regs_ring_write  (regs_ring_write),
+  .pull             (pull),
+  .abort_busy_q     (abort_busy_q),
+  .halted           (halted),
+  .held_q           (held_q),
+  .read_ok          (read_ok),
+  .fetch_rows_idle  (fetch_rows_idle),
+  .out_done         (out_done),
+  .out_done_resp    (out_done_resp),
+  .job_active       (job_active),
+  .job_start        (job_start)
 );
 
 bind rsy_dd_fetch_ar rsy_dd_progress_ar_chk u_progress_chk (

@@ -18,7 +18,9 @@ module rsy_dd_regs_chk #(
   input logic regs_enable,
   input logic regs_abort,
   input logic regs_enable_set,
+  input logic regs_enable_clear,
   input logic regs_ring_write,
+  input logic regs_tail_write,
   input logic [15:0] regs_desc_tail,
   input logic [IRQ_W-1:0] irq_status_q,
   input logic [IRQ_W-1:0] irq_enable_q
@@ -70,6 +72,25 @@ module rsy_dd_regs_chk #(
   a_enable_set_pulse :
   assert property (@(posedge clk) disable iff (!rst_n)
     regs_enable_set |-> $past(write_done) && regs_enable && !regs_abort);
+
+  // the disabling write is flagged in its own PREADY cycle
+  a_enable_clear_write :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_enable_clear |-> write_done);
+
+  a_enable_clear_ends :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_enable_clear |=> !regs_enable);
+
+  a_enable_fall :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $fell(regs_enable) || regs_abort |-> $past(regs_enable_clear));
+
+  a_tail_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    regs_tail_write |-> $past(write_done) && !regs_ring_write);
+
+  a_tail_change :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    regs_desc_tail != $past(regs_desc_tail) |-> regs_tail_write || regs_ring_write);
 
   a_abort_one_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) regs_abort |=> !regs_abort);

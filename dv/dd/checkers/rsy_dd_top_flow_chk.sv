@@ -355,6 +355,8 @@ module rsy_dd_top_flow_chk #(
   a_row_not_stopped :
   assert property (@(posedge clk) !checked || !(ar_first && ar_row) || !(job_stop && stop_past_q));
 
+  // a held descriptor's table AR can still go out in the cycle after the PREADY cycle of
+  // the write that discards it, in which job_next_table is still high, and never later
   a_table_in_job :
   assert property (@(posedge clk) !checked || !(ar_first && axi_arid == TABLE_ID) || job_next_table
       || job_start || running_q && job_table && !job_invalid && !(job_stop && stop_past_q)

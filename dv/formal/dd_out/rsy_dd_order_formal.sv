@@ -4,7 +4,9 @@ module rsy_dd_order_formal (
   input logic regs_enable,
   input logic regs_abort,
   input logic regs_enable_set,
+  input logic regs_enable_clear,
   input logic regs_ring_write,
+  input logic regs_tail_write,
   input logic [39:0] regs_desc_base,
   input logic [3:0] regs_desc_size,
   input logic [15:0] regs_desc_tail,
@@ -75,6 +77,7 @@ module rsy_dd_order_formal (
   logic [AW-1:0] job_next_table_base;
   logic [3:0] job_next_c;
   logic job_next_discard;
+  logic job_next_wait;
   logic job_desc_req;
   logic [AW-1:0] job_desc_addr_req;
 
@@ -105,7 +108,9 @@ module rsy_dd_order_formal (
     .regs_enable        (regs_enable),
     .regs_abort         (regs_abort),
     .regs_enable_set    (regs_enable_set),
+    .regs_enable_clear  (regs_enable_clear),
     .regs_ring_write    (regs_ring_write),
+    .regs_tail_write    (regs_tail_write),
     .regs_desc_base     ({regs_desc_base[39:6], 6'd0}),
     .regs_desc_size     (regs_desc_size),
     .regs_desc_tail     (regs_desc_tail),
@@ -159,6 +164,7 @@ module rsy_dd_order_formal (
     .job_next_table_base(job_next_table_base),
     .job_next_c         (job_next_c),
     .job_next_discard   (job_next_discard),
+    .job_next_wait      (job_next_wait),
     .job_desc_req       (job_desc_req),
     .job_desc_addr_req  (job_desc_addr_req)
   );
@@ -191,6 +197,7 @@ module rsy_dd_order_formal (
     .job_next_table_base(job_next_table_base),
     .job_next_c         (job_next_c),
     .job_next_discard   (job_next_discard),
+    .job_next_wait      (job_next_wait),
     .job_desc_req       (job_desc_req),
     .job_desc_addr_req  (job_desc_addr_req),
     .rtn_tag_free       (rtn_tag_free),

@@ -3,7 +3,9 @@ module rsy_dd_prog_job_formal (
   input logic regs_enable,
   input logic regs_abort,
   input logic regs_enable_set,
+  input logic regs_enable_clear,
   input logic regs_ring_write,
+  input logic regs_tail_write,
   input logic [39:0] regs_desc_base,
   input logic [3:0] regs_desc_size,
   input logic [15:0] regs_desc_tail,
@@ -69,6 +71,7 @@ module rsy_dd_prog_job_formal (
   logic [39:0] job_next_table_base;
   logic [3:0] job_next_c;
   logic job_next_discard;
+  logic job_next_wait;
   logic job_desc_req;
   logic [39:0] job_desc_addr_req;
 
@@ -78,7 +81,9 @@ module rsy_dd_prog_job_formal (
     .regs_enable        (regs_enable),
     .regs_abort         (regs_abort),
     .regs_enable_set    (regs_enable_set),
+    .regs_enable_clear  (regs_enable_clear),
     .regs_ring_write    (regs_ring_write),
+    .regs_tail_write    (regs_tail_write),
     .regs_desc_base     ({regs_desc_base[39:6], 6'd0}),
     .regs_desc_size     (regs_desc_size),
     .regs_desc_tail     (regs_desc_tail),
@@ -132,19 +137,21 @@ module rsy_dd_prog_job_formal (
     .job_next_table_base(job_next_table_base),
     .job_next_c         (job_next_c),
     .job_next_discard   (job_next_discard),
+    .job_next_wait      (job_next_wait),
     .job_desc_req       (job_desc_req),
     .job_desc_addr_req  (job_desc_addr_req)
   );
 
-  // software leaves the engine alone: enabled, no abort, ring write or withdrawn slot
+  // software leaves the engine alone: enabled, no disabling write, abort, ring write or
+  // withdrawn slot
   logic quiet;
   logic done_ok;
   logic done_q;
   logic idle_after_done_q;
   logic [CHECK_CYCLES-1:0] check_q;
 
-  assign quiet = regs_enable && !regs_abort && !regs_ring_write && !u_job.pull &&
-      !u_job.abort_busy_q;
+  assign quiet = regs_enable && !regs_enable_clear && !regs_abort && !regs_ring_write &&
+      !u_job.pull && !u_job.abort_busy_q;
   assign done_ok = out_done && job_active && (out_done_resp == RSY_DD_RESP_OKAY) && quiet &&
       u_job.held_q && !u_job.halted;
 

@@ -50,6 +50,7 @@ module rsy_dd_fetch_table (
   input logic [39:0] job_next_table_base,
   input logic [3:0] job_next_c,
   input logic job_next_discard,
+  input logic job_next_wait,
   input logic rtn_table_valid,
   input logic [255:0] rtn_table_data,
   input logic [1:0] rtn_table_resp,

@@ -6,7 +6,9 @@ module m46_job (
   input wire regs_enable,
   input wire regs_abort,
   input wire regs_enable_set,
+  input wire regs_enable_clear,
   input wire regs_ring_write,
+  input wire regs_tail_write,
   input wire [RSY_DD_AXI_AW-1:0] regs_desc_base,
   input wire [RSY_DD_DSIZE_W-1:0] regs_desc_size,
   input wire [RSY_DD_DPTR_W-1:0] regs_desc_tail,
@@ -61,6 +63,7 @@ module m46_job (
   wire [RSY_DD_AXI_AW-1:0] job_next_table_base;
   wire [3:0] job_next_c;
   wire job_next_discard;
+  wire job_next_wait;
   wire job_desc_req;
   wire [RSY_DD_AXI_AW-1:0] job_desc_addr_req;
 

@@ -26,6 +26,7 @@ module rsy_dd_fetch (
   job_next_table_base,
   job_next_c,
   job_next_discard,
+  job_next_wait,
   job_desc_req,
   job_desc_addr_req,
   rtn_tag_free,
@@ -92,6 +93,7 @@ module rsy_dd_fetch (
   input wire [AW-1:0] job_next_table_base;
   input wire [3:0] job_next_c;
   input wire job_next_discard;
+  input wire job_next_wait;
   input wire job_desc_req;
   input wire [AW-1:0] job_desc_addr_req;
   input wire rtn_tag_free;
@@ -236,6 +238,7 @@ module rsy_dd_fetch (
     .job_next_table_base(job_next_table_base),
     .job_next_c         (job_next_c),
     .job_next_discard   (job_next_discard),
+    .job_next_wait      (job_next_wait),
     .rtn_table_valid    (rtn_table_valid),
     .rtn_table_data     (rtn_table_data),
     .rtn_table_resp     (rtn_table_resp),

@@ -12,6 +12,7 @@ module rsy_dd_fetch_table (
   job_next_table_base,
   job_next_c,
   job_next_discard,
+  job_next_wait,
   rtn_table_valid,
   rtn_table_data,
   rtn_table_resp,
@@ -65,6 +66,7 @@ module rsy_dd_fetch_table (
   input wire [AW-1:0] job_next_table_base;
   input wire [3:0] job_next_c;
   input wire job_next_discard;
+  input wire job_next_wait;
   input wire rtn_table_valid;
   input wire [DW-1:0] rtn_table_data;
   input wire [1:0] rtn_table_resp;
@@ -121,6 +123,7 @@ module rsy_dd_fetch_table (
   wire early_fire;
   wire run_fire;
   wire cancel;
+  wire held_wait;
 
   wire [CNT_W-1:0] issued_run;
   wire [CNT_W-1:0] released_run;
@@ -253,11 +256,13 @@ module rsy_dd_fetch_table (
   assign run_fire = !req_valid_q && order_ready && !early_fire && cfg_q && job_run &&
       !bad_all[run] && run_more_q && run_fits_q;
 
-  // a request not yet offered is withdrawn once its job stops or its descriptor is no longer held
+  // a request not yet offered is withdrawn once its job stops or its descriptor is no longer
+  // held, and the held one waits in the cycle in which a write may discard its descriptor
   assign cancel = req_valid_q &&
       (((req_half_q == run) && !flip && !job_go) ||
        ((req_half_q == held) && !flip && !job_next_table));
-  assign tab_req_valid = req_valid_q && !cancel;
+  assign held_wait = (req_half_q == held) && !flip && job_next_wait;
+  assign tab_req_valid = req_valid_q && !cancel && !held_wait;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

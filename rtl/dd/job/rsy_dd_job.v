@@ -4,7 +4,9 @@ module rsy_dd_job (
   regs_enable,
   regs_abort,
   regs_enable_set,
+  regs_enable_clear,
   regs_ring_write,
+  regs_tail_write,
   regs_desc_base,
   regs_desc_size,
   regs_desc_tail,
@@ -58,6 +60,7 @@ module rsy_dd_job (
   job_next_table_base,
   job_next_c,
   job_next_discard,
+  job_next_wait,
   job_desc_req,
   job_desc_addr_req
 );
@@ -81,7 +84,9 @@ module rsy_dd_job (
   input wire regs_enable;
   input wire regs_abort;
   input wire regs_enable_set;
+  input wire regs_enable_clear;
   input wire regs_ring_write;
+  input wire regs_tail_write;
   input wire [AW-1:0] regs_desc_base;
   input wire [RSY_DD_DSIZE_W-1:0] regs_desc_size;
   input wire [PTR_W-1:0] regs_desc_tail;
@@ -135,6 +140,7 @@ module rsy_dd_job (
   output wire [AW-1:0] job_next_table_base;
   output wire [3:0] job_next_c;
   output reg job_next_discard;
+  output wire job_next_wait;
   output reg job_desc_req;
   output reg [AW-1:0] job_desc_addr_req;
 
@@ -384,13 +390,20 @@ module rsy_dd_job (
   );
 
   // held descriptor and fetch pointer
+  // regs_enable falls only after the PREADY cycle of the CTRL write that clears it, so
+  // that cycle is blocked by its own flag
   assign hold = check_done && !ctrl_event && !pull;
-  assign start_go = held_q && !job_active && regs_enable && !halted && !abort_busy_q
-      && !ctrl_event && !pull && fetch_rows_idle;
+  assign start_go = held_q && !job_active && regs_enable && !regs_enable_clear && !halted
+      && !abort_busy_q && !ctrl_event && !pull && fetch_rows_idle;
 
   assign job_next_table = held_q && held_valid_q && desc_table;
   assign job_next_table_base = desc_table_base;
   assign job_next_c = desc_c;
+
+  // A write can discard the held descriptor in the cycle after its PREADY, a cycle before
+  // job_next_table falls, so the held table read waits in that cycle. Every DESC_TAIL
+  // write counts, which keeps the withdrawal compare off the AR channel.
+  assign job_next_wait = held_q && (ctrl_event || regs_tail_write);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -32,7 +32,9 @@ module rsy_dd_regs (
   regs_enable,
   regs_abort,
   regs_enable_set,
+  regs_enable_clear,
   regs_ring_write,
+  regs_tail_write,
   regs_desc_base,
   regs_desc_size,
   regs_desc_tail
@@ -110,7 +112,9 @@ module rsy_dd_regs (
   output wire regs_enable;
   output wire regs_abort;
   output wire regs_enable_set;
+  output wire regs_enable_clear;
   output wire regs_ring_write;
+  output wire regs_tail_write;
   output wire [RSY_DD_AXI_AW-1:0] regs_desc_base;
   output wire [RSY_DD_DSIZE_W-1:0] regs_desc_size;
   output wire [RSY_DD_DPTR_W-1:0] regs_desc_tail;
@@ -131,7 +135,9 @@ module rsy_dd_regs (
   reg enable_q;
   reg abort_q;
   reg enable_set_q;
+  reg enable_clear_q;
   reg ring_write_q;
+  reg tail_write_q;
   reg [IRQ_W-1:0] irq_status_q;
   reg [IRQ_W-1:0] irq_enable_q;
   reg [BASE_LO_W-1:0] base_lo_q;
@@ -330,6 +336,20 @@ module rsy_dd_regs (
 
   assign irq = |(irq_status_q & irq_enable_q);
 
+  // A CTRL write that clears ENABLE is flagged in its PREADY cycle, so that no job
+  // starts after it. The flag is decoded in the first access cycle, from inputs that
+  // APB holds until PREADY, to keep the APB inputs off the start logic.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable_clear_q <= 1'b0;
+      tail_write_q   <= 1'b0;
+    end else begin
+      enable_clear_q <= access_first && apb_pwrite && (word_addr == WA_CTRL)
+          && (!apb_pwdata[RSY_DD_CTRL_ENABLE] || apb_pwdata[RSY_DD_CTRL_ABORT]);
+      tail_write_q   <= write_fire && (word_addr == WA_DESC_TAIL);
+    end
+  end
+
   // job counters
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -411,12 +431,14 @@ module rsy_dd_regs (
     .held   (wait_out_held)
   );
 
-  assign regs_enable     = enable_q;
-  assign regs_abort      = abort_q;
-  assign regs_enable_set = enable_set_q;
-  assign regs_ring_write = ring_write_q;
-  assign regs_desc_base  = {base_hi_q, base_lo_q, {RSY_DD_ALIGN_SHIFT{1'b0}}};
-  assign regs_desc_size  = size_q;
-  assign regs_desc_tail  = tail_q;
+  assign regs_enable       = enable_q;
+  assign regs_abort        = abort_q;
+  assign regs_enable_set   = enable_set_q;
+  assign regs_enable_clear = enable_clear_q;
+  assign regs_ring_write   = ring_write_q;
+  assign regs_tail_write   = tail_write_q;
+  assign regs_desc_base    = {base_hi_q, base_lo_q, {RSY_DD_ALIGN_SHIFT{1'b0}}};
+  assign regs_desc_size    = size_q;
+  assign regs_desc_tail    = tail_q;
 
 endmodule

@@ -87,6 +87,7 @@ module rsy_dd_fetch_tb;
   logic [AW-1:0] job_next_table_base;
   logic [3:0] job_next_c;
   logic job_next_discard;
+  logic job_next_wait;
   logic job_desc_req;
   logic [AW-1:0] job_desc_addr_req;
   logic rtn_tag_free;
@@ -159,6 +160,20 @@ module rsy_dd_fetch_tb;
   bit early_home[int];
   bit hold_early;
   longint offer_start;
+
+  // The held table read waits in the cycle before every discard, and now and then while a
+  // held descriptor is kept, as for a DESC_TAIL write that withdraws nothing.
+  logic wait_discard;
+  logic wait_kept;
+  int waits_kept;
+  int late_offers;
+
+  assign job_next_wait = wait_discard || wait_kept;
+
+  always @(posedge clk) begin
+    wait_kept <= rst_n && job_next_table && !job_start && ($urandom_range(0, 99) < 8);
+    if (wait_kept && job_next_table) waits_kept++;
+  end
 
   function automatic void fail(string message);
     errors++;
@@ -374,10 +389,12 @@ module rsy_dd_fetch_tb;
           if (owner < 0) begin
             fail($sformatf("unexpected table burst %h len %0d", axi_araddr, int'(axi_arlen) + 1));
           end else begin
-            // a discarded descriptor's burst goes out only if it was offered before the discard
-            if (discard_cycle.exists(owner) && offer_start > discard_cycle[owner]) begin
+            // a discarded descriptor's burst goes out only if it was first offered in the
+            // cycle of the wait before the discard or earlier
+            if (discard_cycle.exists(owner) && offer_start >= discard_cycle[owner]) begin
               fail("table burst of a discarded descriptor offered after the discard");
             end
+            if (discard_cycle.exists(owner) && offer_start == discard_cycle[owner] - 1) late_offers++;
             if (exp_table[index].beats != int'(axi_arlen) + 1) begin
               fail($sformatf("table burst %h len %0d, expected %0d", axi_araddr,
                              int'(axi_arlen) + 1, exp_table[index].beats));
@@ -647,12 +664,18 @@ module rsy_dd_fetch_tb;
           dummy = next;
           dummy.table_base = next.table_base + 64'h8000;
           preview(dummy, 1000 + next_id);
-          repeat ($urandom_range(0, 40)) @(posedge clk);
+          // often in the first cycles, while the first table burst is being requested
+          repeat ($urandom_range(0, 1) ? $urandom_range(0, 4) : $urandom_range(0, 40)) @(posedge clk);
+          // the discard shows in the cycle after the wait, which is the one after this
+          discard_cycle[1000 + next_id] = cycle + 2;
+          wait_discard <= 1'b1;
+          @(posedge clk);
+          wait_discard <= 1'b0;
           job_next_discard <= 1'b1;
           job_next_table <= 1'b0;
           @(posedge clk);
           job_next_discard <= 1'b0;
-          discard_cycle[1000 + next_id] = cycle;
+          if (discard_cycle[1000 + next_id] != cycle) fail("discard cycle mistaken");
           // no descriptor is held again before the abort has finished
           repeat ($urandom_range(2, 20)) @(posedge clk);
         end
@@ -783,6 +806,9 @@ module rsy_dd_fetch_tb;
     job_next_table_base = '0;
     job_next_c = '0;
     job_next_discard = 1'b0;
+    wait_discard = 1'b0;
+    waits_kept = 0;
+    late_offers = 0;
     rtn_tag_free = 1'b0;
     rtn_tag_free_id = '0;
     rtn_table_valid = 1'b0;
@@ -891,11 +917,11 @@ module rsy_dd_fetch_tb;
       end
       "discard": begin
         add(random_job(0, 1'b0, LOG2R + 2), 1'b0);
-        job = random_job(1, 1'b1, LOG2R + 3);
-        job.early = 1'b1;
-        add(job, 1'b1);
-        job = random_job(2, 1'b1, LOG2R + 3);
-        add(job, 1'b1);
+        for (int n = 1; n < 13; n++) begin
+          job = random_job(n, 1'b1, LOG2R + 3);
+          job.early = n % 2;
+          add(job, 1'b1);
+        end
       end
       "invalid": begin
         job = random_job(0, 1'b0, LOG2R + 2);
@@ -983,11 +1009,14 @@ module rsy_dd_fetch_tb;
             @(posedge clk);
           end
           if (cycle >= limit) fail("first table burst of the held descriptor never returned");
+          discard_cycle[n] = cycle + 2;
+          wait_discard <= 1'b1;
+          @(posedge clk);
+          wait_discard <= 1'b0;
           job_next_discard <= 1'b1;
           job_next_table <= 1'b0;
           @(posedge clk);
           job_next_discard <= 1'b0;
-          discard_cycle[n] = cycle;
           repeat (3) @(posedge clk);
           if (!fetch_idle) fail("not idle after the held descriptor was discarded");
         end
@@ -1011,6 +1040,8 @@ module rsy_dd_fetch_tb;
       end
     end
     $display("%0d descriptor reads, %0d row bursts", desc_acks, burst_count);
+    $display("%0d held table waits kept, %0d discarded table bursts offered in the wait cycle",
+             waits_kept, late_offers);
     if (errors == 0) $display("TEST %s PASS", test_name);
     else $display("TEST %s FAIL (%0d errors)", test_name, errors);
     $finish;

@@ -49,7 +49,9 @@ module rsy_dd_job_tb;
   logic regs_enable;
   logic regs_abort;
   logic regs_enable_set;
+  logic regs_enable_clear;
   logic regs_ring_write;
+  logic regs_tail_write;
   logic [AW-1:0] regs_desc_base;
   logic [RSY_DD_DSIZE_W-1:0] regs_desc_size;
   logic [RSY_DD_DPTR_W-1:0] regs_desc_tail;
@@ -103,6 +105,7 @@ module rsy_dd_job_tb;
   logic [AW-1:0] job_next_table_base;
   logic [3:0] job_next_c;
   logic job_next_discard;
+  logic job_next_wait;
   logic job_desc_req;
   logic [AW-1:0] job_desc_addr_req;
 
@@ -114,7 +117,9 @@ module rsy_dd_job_tb;
     .regs_enable        (regs_enable),
     .regs_abort         (regs_abort),
     .regs_enable_set    (regs_enable_set),
+    .regs_enable_clear  (regs_enable_clear),
     .regs_ring_write    (regs_ring_write),
+    .regs_tail_write    (regs_tail_write),
     .regs_desc_base     (regs_desc_base),
     .regs_desc_size     (regs_desc_size),
     .regs_desc_tail     (regs_desc_tail),
@@ -168,6 +173,7 @@ module rsy_dd_job_tb;
     .job_next_table_base(job_next_table_base),
     .job_next_c         (job_next_c),
     .job_next_discard   (job_next_discard),
+    .job_next_wait      (job_next_wait),
     .job_desc_req       (job_desc_req),
     .job_desc_addr_req  (job_desc_addr_req)
   );
@@ -378,6 +384,7 @@ module rsy_dd_job_tb;
   int seen_halt_completion;
   int seen_ring_write;
   int seen_gap_checks;
+  int seen_clear_race;
   int max_gap;
   int seen_preview;
   int seen_pull;
@@ -439,6 +446,7 @@ module rsy_dd_job_tb;
   int idle_run;
   longint reenable_at;
   longint rewrite_at;
+  longint disable_from;
   longint disable_until;
   bit expect_discard;
   longint gap_deadline;
@@ -454,6 +462,8 @@ module rsy_dd_job_tb;
   bit prev_ring_write;
   bit prev_abort_done;
   bit prev_enable_set;
+  bit prev_enable_clear;
+  bit prev_next_wait;
   bit prev_idle;
   bit prev_halt_desc;
   bit prev_halt_completion;
@@ -613,6 +623,9 @@ module rsy_dd_job_tb;
     int expected;
     bit idle_now;
     bit halted = job_halt_desc || job_halt_completion;
+    bit disabled;
+    bit ring_writing;
+    logic [RSY_DD_DPTR_W-1:0] tail_next;
 
     idle_now = !job_active && !job_desc_req && !read_live && (read_end_cycle == NONE || read_end_cycle < now)
         && fetch_idle && out_writes_idle;
@@ -777,6 +790,7 @@ module rsy_dd_job_tb;
       if (prev_pull) seen_pull_discard++;
       if (!prev_abort && !prev_ring_write && !prev_pull)
         fail("held descriptor discarded without an abort or a withdrawal");
+      if (!prev_next_wait) fail("held descriptor discarded while its table read did not wait");
     end
     if (expect_discard && !job_next_discard) fail("held descriptor not discarded by the abort");
     expect_discard = 1'b0;
@@ -802,6 +816,7 @@ module rsy_dd_job_tb;
         desc_ran[started] = 1'b1;
       end
       if (prev_halted) fail("job started while halted");
+      if (prev_enable_clear) fail("job started after the PREADY cycle of a write clearing ENABLE");
       if (abort_live) fail("job started during an abort");
       if (run_live) fail("job started while one runs");
       if (gap_deadline != NONE) begin
@@ -910,6 +925,11 @@ module rsy_dd_job_tb;
       last_done = now;
       if (held_for_sure(now) && regs_enable && !halted && !done_error && !abort_live && abort_at == NONE)
         gap_deadline = now + 4;
+      if (disable_per_mille != 0 && disable_until == NONE && sw_enable && !abort_live
+          && rnd(1, 100) <= 25) begin
+        disable_from = next + 1 + (rnd(0, 1) ? 0 : rnd(1, 3));
+        disable_until = disable_from + rnd(5, 60);
+      end
     end
     if (pending_done_check == now) begin
       pending_done_check = NONE;
@@ -994,16 +1014,26 @@ module rsy_dd_job_tb;
       reenable_at = NONE;
     end
 
-    // enable dropped for a while now and then
-    if (disable_until == NONE && sw_enable && !abort_live && rnd(1, 1000) <= disable_per_mille)
-      disable_until = next + rnd(5, 60);
+    // Enable is dropped for a while now and then. The CTRL write that drops it has its
+    // PREADY a cycle earlier, flagged by regs_enable_clear, as is the write of an abort
+    // decided a cycle ahead.
+    if (disable_until == NONE && sw_enable && !abort_live && rnd(1, 1000) <= disable_per_mille) begin
+      disable_from = next + 1;
+      disable_until = disable_from + rnd(5, 60);
+    end
     if (disable_until != NONE && next >= disable_until) disable_until = NONE;
+    disabled = disable_until != NONE && next >= disable_from;
+    regs_enable_clear <= (disable_until != NONE && disable_from == next + 1)
+        || (abort_at == next + 1 && !abort_live);
+    if (regs_enable_clear && regs_enable && held_for_sure(now) && !job_active && !halted && !abort_live)
+      seen_clear_race++;
     // every rise of ENABLE is a CTRL write, and ENABLE is now and then written again
-    regs_enable_set <= sw_enable && disable_until == NONE && (!regs_enable || rewrite_at == next);
+    regs_enable_set <= sw_enable && !disabled && (!regs_enable || rewrite_at == next);
     if (rewrite_at == next) rewrite_at = NONE;
-    regs_enable <= sw_enable && disable_until == NONE;
+    regs_enable <= sw_enable && !disabled;
 
-    // ring rewrite and descriptor posting
+    // ring rewrite and descriptor posting, with DESC_TAIL now and then written unchanged
+    ring_writing = ring_write_request;
     if (ring_write_request) begin
       regs_ring_write <= 1'b1;
       regs_desc_base <= AW'(ring_base);
@@ -1011,7 +1041,9 @@ module rsy_dd_job_tb;
       ring_write_request = 1'b0;
     end
     post_descriptors();
-    regs_desc_tail <= RSY_DD_DPTR_W'(pulled_in(next) ? pull_value : posted);
+    tail_next = RSY_DD_DPTR_W'(pulled_in(next) ? pull_value : posted);
+    regs_tail_write <= !ring_writing && (tail_next != regs_desc_tail || rnd(1, 100) <= 2);
+    regs_desc_tail <= tail_next;
 
     prev_req = job_desc_req;
     prev_ack = fetch_desc_ack;
@@ -1026,6 +1058,8 @@ module rsy_dd_job_tb;
     prev_ring_write = regs_ring_write;
     prev_abort_done = job_abort_done;
     prev_enable_set = regs_enable_set;
+    prev_enable_clear = regs_enable_clear;
+    prev_next_wait = job_next_wait;
     prev_idle = idle_now;
     prev_halt_desc = job_halt_desc;
     prev_halt_completion = job_halt_completion;
@@ -1078,6 +1112,7 @@ module rsy_dd_job_tb;
     abort_at = NONE;
     reenable_at = NONE;
     rewrite_at = NONE;
+    disable_from = NONE;
     disable_until = NONE;
     gap_deadline = NONE;
     pending_done_check = NONE;
@@ -1091,7 +1126,9 @@ module rsy_dd_job_tb;
     regs_enable = 1'b0;
     regs_abort = 1'b0;
     regs_enable_set = 1'b0;
+    regs_enable_clear = 1'b0;
     regs_ring_write = 1'b0;
+    regs_tail_write = 1'b0;
     regs_desc_tail = '0;
     fetch_desc_ack = 1'b0;
     rtn_desc_valid = 1'b0;
@@ -1201,8 +1238,9 @@ module rsy_dd_job_tb;
     foreach (desc_ran[n]) if (!desc_ran[n]) fail($sformatf("descriptor %0d never ran", n));
     if (test_name == "basic" && (seen_status[ST_OK] == 0 || seen_status[ST_INVALID] == 0
         || seen_status[ST_READ_ERROR] == 0 || seen_status[ST_RANGE] == 0
-        || seen_status[ST_WRITE_ERROR] == 0 || seen_gap_checks == 0 || seen_preview == 0))
-      fail("basic test missed a status, the start gap or a preview");
+        || seen_status[ST_WRITE_ERROR] == 0 || seen_gap_checks == 0 || seen_preview == 0
+        || seen_clear_race == 0))
+      fail("basic test missed a status, the start gap, a preview or a start blocked by a disabling write");
     if (test_name == "rules" && (seen_status[ST_INVALID] < 36 || seen_status[ST_OK] < 56))
       fail("rule vectors did not all run");
     if (test_name == "abort" && (seen_abort_kept == 0 || seen_abort_taken == 0 || seen_abort_late == 0
@@ -1234,6 +1272,7 @@ module rsy_dd_job_tb;
              seen_withdraw, seen_taken_withdrawn);
     $display("tail moved back %0d: requests withdrawn %0d, reads dropped %0d, held discarded %0d, slots rewritten %0d",
              seen_pull, seen_pull_request, seen_pull_read, seen_pull_discard, seen_pull_rewritten);
+    $display("writes clearing ENABLE onto a start %0d", seen_clear_race);
     $display("previews %0d, halts desc %0d completion %0d, ring writes %0d, start gaps %0d (longest %0d)",
              seen_preview, seen_halt_desc, seen_halt_completion, seen_ring_write, seen_gap_checks, max_gap);
     if (errors == 0) $display("TEST %s PASS", test_name);

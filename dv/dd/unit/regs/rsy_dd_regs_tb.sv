@@ -75,7 +75,9 @@ module rsy_dd_regs_tb;
   logic regs_enable;
   logic regs_abort;
   logic regs_enable_set;
+  logic regs_enable_clear;
   logic regs_ring_write;
+  logic regs_tail_write;
   logic [39:0] regs_desc_base;
   logic [3:0] regs_desc_size;
   logic [15:0] regs_desc_tail;
@@ -116,7 +118,9 @@ module rsy_dd_regs_tb;
     .regs_enable        (regs_enable),
     .regs_abort         (regs_abort),
     .regs_enable_set    (regs_enable_set),
+    .regs_enable_clear  (regs_enable_clear),
     .regs_ring_write    (regs_ring_write),
+    .regs_tail_write    (regs_tail_write),
     .regs_desc_base     (regs_desc_base),
     .regs_desc_size     (regs_desc_size),
     .regs_desc_tail     (regs_desc_tail)
@@ -141,6 +145,7 @@ module rsy_dd_regs_tb;
   bit m_abort_pulse;
   bit m_enable_set_pulse;
   bit m_ring_pulse;
+  bit m_tail_pulse;
   logic [31:0] m_jobs;
   logic [31:0] m_read_errors;
   logic [31:0] m_write_errors;
@@ -175,6 +180,7 @@ module rsy_dd_regs_tb;
     m_abort_pulse = 0;
     m_enable_set_pulse = 0;
     m_ring_pulse = 0;
+    m_tail_pulse = 0;
     m_jobs = '0;
     m_read_errors = '0;
     m_write_errors = '0;
@@ -191,6 +197,7 @@ module rsy_dd_regs_tb;
       m_abort_pulse = 0;
       m_enable_set_pulse = 0;
       m_ring_pulse = 0;
+      m_tail_pulse = 0;
       cycle++;
       if (apb_psel && apb_penable && apb_pready && apb_pwrite && !apb_pslverr) begin
         case ({apb_paddr[15:2], 2'b00})
@@ -216,7 +223,10 @@ module rsy_dd_regs_tb;
             m_tail = '0;
             m_ring_pulse = 1;
           end
-          DESC_TAIL: m_tail = apb_pwdata[15:0];
+          DESC_TAIL: begin
+            m_tail = apb_pwdata[15:0];
+            m_tail_pulse = 1;
+          end
           default: ;
         endcase
       end
@@ -241,6 +251,11 @@ module rsy_dd_regs_tb;
       if (regs_abort !== m_abort_pulse) fail("regs_abort differs from the abort write");
       if (regs_enable_set !== m_enable_set_pulse) fail("regs_enable_set differs from the ENABLE write");
       if (regs_ring_write !== m_ring_pulse) fail("regs_ring_write differs from the ring write");
+      if (regs_tail_write !== m_tail_pulse) fail("regs_tail_write differs from the DESC_TAIL write");
+      // a CTRL write that clears ENABLE is flagged in its own PREADY cycle
+      if (regs_enable_clear !== (apb_psel && apb_penable && apb_pready && apb_pwrite && !apb_pslverr
+          && {apb_paddr[15:2], 2'b00} == CTRL && (!apb_pwdata[0] || apb_pwdata[1])))
+        fail("regs_enable_clear differs from the CTRL write clearing ENABLE");
       if (regs_desc_base !== {m_base_hi, m_base_lo}) fail("regs_desc_base differs");
       if (regs_desc_size !== m_size) fail("regs_desc_size differs");
       if (regs_desc_tail !== m_tail) fail("regs_desc_tail differs");
