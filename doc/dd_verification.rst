@@ -359,6 +359,42 @@ Jobs and controls
        The job must run exactly when its start in a free run is by P + 1,
        and otherwise read its slot no later than P + 2, leave
        ``DESC_HEAD`` and its slot alone and be read again once posted again
+   * - No job starts after the PREADY cycle P of a CTRL write that clears
+       ENABLE, ABORT included. A held descriptor waits for ENABLE, or is
+       discarded by the abort and fetched again after ABORT_DONE (Fetch
+       and order, Controls)
+     - ``start_enable_clear``
+     - Job A running with job B held behind it, and a CTRL write of 0 or of
+       ABORT with its PREADY 0 to 6 cycles after the B of A's record, each
+       round from reset with one fixed memory latency. B's start is taken
+       from its record and its first row AR. B must start exactly when its
+       start in a free run is by P, and then in the same cycle as in the
+       free run. Otherwise, after CTRL 0, B must not run and ``DESC_HEAD``
+       must stay at 1 until ENABLE is written again, and B then starts
+       after that write without another descriptor read. After ABORT, B
+       must not run or be fetched before the ABORT_DONE interrupt, and its
+       slot must be read again after ENABLE, while a B that had started
+       by P completes ABORTED. Every record is checked against the model.
+       The ABORT rounds with B held hit ``c_abort_held``
+   * - A table AR of a held descriptor discarded by ABORT or by
+       ``DESC_TAIL`` written back is first offered no later than P + 1, and
+       the read is dropped when it returns (Controls, Withdrawing
+       descriptors)
+     - ``table_discard``
+     - Job A running and table job B held behind it, whose first table AR
+       falls 9 cycles after the last beat D of its descriptor read, with
+       the discarding write's PREADY P swept from D + 4 to D + 11 for
+       either write, once with ARREADY high and once with ARREADY low for
+       30 cycles from P + 1. No table AR of B may be first offered after
+       P + 1, one due by P must be offered in its cycle with ARREADY high,
+       one offered in P + 1 with ARREADY low must wait and be completed,
+       and B must not run. B's first table burst is answered with DECERR,
+       which must neither stop A nor count as a read error. B's table is
+       rewritten before B is enabled or posted again, so that a job run on
+       the dropped beats fails the output check. B must then be read again
+       and complete OK on the new table. The ABORT rounds hit
+       ``c_abort_held`` and ``c_abort_reading``, and those with B's table
+       read open at the abort ``c_abort_table``
 
 Errors
 ------
@@ -1088,6 +1124,14 @@ What is not tested
   keeps BUSY while it is held is not tested.
 * No top-level test aborts a halted ring or a running invalid descriptor, or
   writes a ring register in the cycle a halt or an abort completes.
+* ``start_enable_clear`` places the write only around a start that follows
+  the previous record's B with the descriptor already held. A start that
+  waits on its own descriptor's last beat, or on a table burst, is not swept
+  against the write.
+* A ``DESC_TAIL`` write whose PREADY falls 7 cycles after a held table
+  descriptor's last beat delays its first table AR by one cycle, as Fetch and
+  order states. The job unit bench drives the wait, but no top-level test
+  places such a write.
 * An error on the first table burst of a held job that is not aborted is
   simulated in ``read_errors`` only where that burst happens to be read
   while the job before it runs, and no top-level test requires it. The fetch

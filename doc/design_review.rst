@@ -442,3 +442,29 @@ as ``unit:test``.
      - ``throughput_pitch`` (every 64-byte residue of the pitch, 16-bit rows
        without stalls and 8-bit rows with stalls), ``out:rate_pitch``
      - passes
+   * - C14
+     - Job A's record B in cycle E, descriptor B held, and a CTRL write of 0
+       with PREADY in E+2. ENABLE falls only after the PREADY cycle and the
+       start is registered, so B started in E+3 and ran with ENABLE reading
+       0. With ABORT written instead, B started rather than being discarded
+       and completed ABORTED.
+     - medium
+     - The register bank flags a CTRL write that clears ENABLE or sets
+       ABORT in its PREADY cycle, and no job starts with the flag set.
+       Controls states that no job starts after that cycle.
+     - ``start_enable_clear``, with ``a_start_idle`` on every test,
+       ``job`` and ``regs`` unit tests, ``prog_job``
+     - passes
+   * - C15
+     - A held table descriptor discarded by ABORT or by ``DESC_TAIL``
+       written back with PREADY in P, seven cycles after its descriptor's
+       last beat. Its first table AR was first offered in P+2, outside
+       every held or running job, and the specification gave no last
+       cycle for it.
+     - low
+     - The held table request waits in the cycle after an abort, ring
+       register or ``DESC_TAIL`` write, so no such AR is first offered after
+       P+1, which the specification states.
+     - ``table_discard``, with ``a_table_in_job`` and ``a_table_address``
+       on every test, ``fetch`` unit tests
+     - passes

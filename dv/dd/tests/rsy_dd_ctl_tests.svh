@@ -1,4 +1,4 @@
-// descriptor fetch, abort and BUSY tests, included at the end of rsy_dd_reg_tests.svh
+// descriptor fetch, abort, job start and BUSY tests, included at the end of rsy_dd_reg_tests.svh
 
 localparam int unsigned DESC_BEATS = RSY_DD_DESC_BYTES / RSY_DD_BEAT_BYTES;
 
@@ -24,6 +24,26 @@ always @(posedge clk) begin
   end
 end
 
+// first offer of every table AR
+longint unsigned ctl_table_offers[$];
+longint unsigned ctl_table_offer_addresses[$];
+longint unsigned ctl_table_accepts[$];
+bit ctl_ar_waiting = 0;
+
+always @(posedge clk) begin
+  if (in_reset) begin
+    ctl_ar_waiting = 0;
+  end else begin
+    if (axi_arvalid === 1'b1 && !ctl_ar_waiting && axi_arid == RSY_DD_TABLE_ID) begin
+      ctl_table_offers.push_back(cycles);
+      ctl_table_offer_addresses.push_back(axi_araddr);
+    end
+    if (axi_arvalid === 1'b1 && axi_arready === 1'b1 && axi_arid == RSY_DD_TABLE_ID)
+      ctl_table_accepts.push_back(cycles);
+    ctl_ar_waiting = axi_arvalid === 1'b1 && axi_arready !== 1'b1;
+  end
+end
+
 // memory with one fixed read latency and no backpressure, so that a round repeats the one
 // before it cycle for cycle
 task automatic ctl_restart(int unsigned round, int unsigned latency);
@@ -32,6 +52,9 @@ task automatic ctl_restart(int unsigned round, int unsigned latency);
   ctl_desc_addresses.delete();
   ctl_desc_lasts.delete();
   ctl_table_lasts.delete();
+  ctl_table_offers.delete();
+  ctl_table_offer_addresses.delete();
+  ctl_table_accepts.delete();
   u_hbm.set_latency(latency, latency);
   u_hbm.set_r_stalls(0);
   u_hbm.set_ready(100, 100, 100);
@@ -635,6 +658,357 @@ task automatic test_abort_enable();
            test_name, outcome);
 endtask
 
+// job start against a CTRL write that clears ENABLE
+
+localparam int unsigned START_LATENCY = 30;
+localparam int unsigned START_OFFSETS = 6;
+
+typedef struct {
+  longint unsigned record_b;
+  longint unsigned start;
+  longint unsigned first_row;
+} start_times_t;
+
+// One run from reset: job A running with job B held behind it, and a CTRL write of 0, or of
+// ABORT, with its PREADY offset cycles after the B response of A's record. The reference run has
+// no such write and gives the cycles of the free run, counted from ENABLE.
+task automatic start_round(bit abort, int unsigned offset, int unsigned round, bit reference,
+                           input start_times_t free, output start_times_t seen, output bit ran);
+  rsy_dd_job first;
+  rsy_dd_job second;
+  longint unsigned lead;
+  longint unsigned base;
+  longint unsigned p;
+  longint unsigned p_enable;
+  bit slverr;
+  bit expect_run;
+  string what = reference ? "free run" : $sformatf("%0s with PREADY at the record B + %0d",
+                                                   abort ? "ABORT" : "CTRL 0", offset);
+
+  ctl_restart(round, START_LATENCY);
+  host.write_ok(RSY_DD_REG_IRQ_ENABLE, 1 << RSY_DD_IRQ_ABORT_DONE);
+  first = random_job({what, ", A"}, shape(LOG2R + 1, 0, LOG2R, 4 * BEAT_SAMPLES, 0, 1));
+  second = random_job({what, ", B"}, shape(LOG2R + 1, 1, 2, 2 * BEAT_SAMPLES, 1, 1));
+  host.post_descriptor(first, 0);
+  host.post_descriptor(second, 0);
+  ctl_lead(lead);
+  host.ring_doorbell();
+  host.enable(1);
+  base = cycles;
+  ran = 0;
+  seen = '{0, 0, 0};
+
+  if (reference) begin
+    while (!second.record_done && cycles - base < 20000) @(posedge clk);
+    host.wait_all();
+    host.final_checks();
+    require(first.status == RSY_DD_ST_OK && second.status == RSY_DD_ST_OK,
+            {what, ": a job did not complete OK"});
+    require(second.desc_returned && second.desc_return < first.record_b,
+            {what, ": B was not held at A's record B"});
+    seen = '{first.record_b - base, start_of(second) - base, second.first_row_offer - base};
+    ran = 1;
+    return;
+  end
+
+  ctl_wait_for(base + free.record_b + offset, lead, what);
+  irq_watch = abort;
+  ctl_write(RSY_DD_REG_CTRL, abort ? 1 << RSY_DD_CTRL_ABORT : 0, p, slverr);
+  require(!slverr, {what, ": the CTRL write returned PSLVERR"});
+  require(first.record_done && first.record_b == base + free.record_b, $sformatf(
+          "%0s: A's record B moved from %0d to %0d", what, free.record_b,
+          first.record_b - base));
+  require(p == first.record_b + offset, $sformatf("%0s: PREADY landed at the record B + %0d",
+                                                  what, int'(p) - int'(first.record_b)));
+  expect_run = base + free.start <= p;
+
+  if (abort) begin
+    while (!irq_seen && cycles - p < 20000) @(posedge clk);
+    require(irq_seen, {what, ": no ABORT_DONE interrupt"});
+    require(ctl_offers_after(p + 2, irq_cycle - 1) == 0,
+            {what, ": descriptor AR offered before ABORT_DONE"});
+  end else begin
+    host.idle(300);
+  end
+  ran = second.row_read_seen || second.record_offered;
+  require(ran == expect_run, $sformatf("%0s: B %0s, its free-run start is at the record B + %0d",
+                                       what, ran ? "started" : "did not start",
+                                       free.start - free.record_b));
+  host.read_expect(RSY_DD_REG_CTRL, 0, {what, ", CTRL"});
+  if (ran) begin
+    if (abort) settle_aborted(second, p);
+    else host.wait_completion(second);
+    require(start_of(second) <= p, $sformatf(
+            "%0s: B started in cycle %0d, %0d cycles after the PREADY cycle of the write", what,
+            start_of(second), start_of(second) - p));
+    require(start_of(second) == base + free.start, $sformatf(
+            "%0s: B started in cycle %0d, in the free run in %0d", what, start_of(second) - base,
+            free.start));
+
+    // an abort can stop B before its first row AR
+    require(second.row_read_seen ? second.first_row_offer == base + free.first_row : abort,
+            $sformatf("%0s: B's first row AR moved from %0d in the free run", what,
+                      free.first_row));
+  end else begin
+    require(!second.record_offered && host.memory.read32(second.slot) == second.words[31:0],
+            {what, ": a record was written over B's slot"});
+    host.read_expect(RSY_DD_REG_DESC_HEAD, 1, {what, ", DESC_HEAD with B not started"});
+  end
+  if (abort) expect_irq_bits(1 << RSY_DD_IRQ_ABORT_DONE, what);
+  irq_watch = 0;
+
+  ctl_write(RSY_DD_REG_CTRL, 1 << RSY_DD_CTRL_ENABLE, p_enable, slverr);
+  host.wait_all();
+  host.final_checks();
+  require(first.status == RSY_DD_ST_OK, {what, ": A did not complete OK"});
+  if (!ran) begin
+    require(second.status == RSY_DD_ST_OK, {what, ": B did not complete OK after ENABLE"});
+    require(start_of(second) > p_enable && second.first_row_offer > p_enable, $sformatf(
+            "%0s: B started in cycle %0d, ENABLE was written again with PREADY in %0d", what,
+            start_of(second), p_enable));
+  end else if (!abort) begin
+    require(second.status == RSY_DD_ST_OK, {what, ": B did not complete OK"});
+  end
+
+  // a held descriptor runs from its copy, and one discarded by the abort is read again
+  require(ctl_desc_accepts.size() == (abort && !ran ? 3 : 2), $sformatf(
+          "%0s: %0d descriptor reads", what, ctl_desc_accepts.size()));
+  if (abort && !ran && ctl_desc_accepts.size() == 3)
+    require(ctl_desc_addresses[2] == second.slot && ctl_desc_accepts[2] > p_enable, $sformatf(
+            "%0s: the third descriptor read 0x%0h in cycle %0d is not B's slot after ENABLE", what,
+            ctl_desc_addresses[2], ctl_desc_accepts[2]));
+  progress($sformatf("%0s: record B %0d, PREADY %0d, B %0s, start %0d", what, first.record_b, p,
+                     ran ? "ran" : "held", start_of(second)));
+endtask
+
+task automatic test_start_enable_clear();
+  start_times_t free;
+  start_times_t unused;
+  bit ran;
+  int unsigned round = 0;
+  int unsigned ran_count[2] = '{0, 0};
+  string outcome[2] = '{"", ""};
+
+  start_round(0, 0, round++, 1, free, free, ran);
+  for (int abort = 0; abort < 2; abort++)
+  for (int unsigned offset = 0; offset <= START_OFFSETS; offset++) begin
+    start_round(abort, offset, round++, 0, free, unused, ran);
+    ran_count[abort] += ran;
+    outcome[abort] = {outcome[abort], $sformatf(" %0d:%0s", offset, ran ? "ran" : "held")};
+  end
+  $display("START_ENABLE_CLEAR %0s %0d rounds, B's free-run start at the record B + %0d; CTRL 0:%0s; ABORT:%0s",
+           build_name, round, free.start - free.record_b, outcome[0], outcome[1]);
+  foreach (ran_count[n])
+  require(ran_count[n] > 0 && ran_count[n] <= START_OFFSETS, "the sweep did not cross B's start");
+endtask
+
+// table read of a discarded held descriptor
+
+localparam int unsigned DISCARD_TABLE_LAST = 1;
+localparam int unsigned DISCARD_TABLE_DUE = 9;
+localparam int unsigned DISCARD_FIRST = 4;
+localparam int unsigned DISCARD_LAST = 11;
+localparam int unsigned DISCARD_ROOM = 16;
+localparam int DISCARD_NONE = -1000;
+
+// first offers of the job's table ARs from a cycle on
+function automatic void ctl_table_offers_of(rsy_dd_job job, longint unsigned from,
+                                            ref longint unsigned offers[$]);
+  offers.delete();
+  foreach (ctl_table_offers[i])
+  if (ctl_table_offers[i] >= from && job.holds_table_read(ctl_table_offer_addresses[i], 1))
+    offers.push_back(ctl_table_offers[i]);
+endfunction
+
+// One run from reset: job A running and table job B held behind it, and a CTRL write of ABORT,
+// or DESC_TAIL written back to B's index, with its PREADY offset cycles after the last beat of
+// B's descriptor read. B's first table burst is answered with DECERR, which a dropped read must
+// not pass on. Before B is fetched again its table is rewritten, so that a job run on the
+// dropped beats shows in its output. With stall set, ARREADY is low for 30 cycles from P + 1, so
+// that a table AR offered in P + 1 waits at the port. The reference run has no write and no
+// error.
+task automatic discard_round(bit abort, bit stall, int unsigned offset, int unsigned round,
+                             bit reference,
+                             input longint unsigned free_beat, output longint unsigned beat_at,
+                             output longint unsigned due, output int first_offer);
+  rsy_dd_job first;
+  rsy_dd_job second;
+  rsy_dd_desc_t desc;
+  int unsigned rows[][];
+  int unsigned entries[];
+  longint unsigned offers[$];
+  longint unsigned lead;
+  longint unsigned base;
+  longint unsigned d;
+  longint unsigned p;
+  longint unsigned p_resume;
+  longint unsigned injected;
+  bit slverr;
+  string what = reference ? "free run" : $sformatf(
+      "%0s with PREADY at the descriptor beat + %0d%0s", abort ? "ABORT" : "DESC_TAIL", offset,
+      stall ? ", ARREADY low" : "");
+
+  ctl_restart(round, START_LATENCY);
+  host.write_ok(RSY_DD_REG_IRQ_ENABLE, 1 << RSY_DD_IRQ_ABORT_DONE);
+  first = random_job({what, ", A"}, shape(LOG2R + 2, 0, LOG2R, 4 * BEAT_SAMPLES, 0, 1));
+  desc = shape(LOG2R + 1, 0, LOG2R, 2 * BEAT_SAMPLES, 0, LOG2R);
+  desc.len += DISCARD_ROOM;
+  desc.in_pitch = (longint'(desc.len) * 2 + 63) / 64 * 64;
+  desc.use_table = 1;
+  entries = new[1 << desc.c];
+  foreach (entries[r]) entries[r] = rnd.range(0, DISCARD_ROOM);
+  random_rows(1 << desc.c, desc.len, 0, 65535, rows);
+  second = place({what, ", B"}, desc, rows, entries);
+  host.post_descriptor(first, 0);
+  host.post_descriptor(second, 0);
+  injected = u_hbm.injected_errors;
+  if (!reference)
+    u_hbm.inject_read_error(1, DECERR, -1, RSY_DD_TABLE_ID, RSY_DD_TABLE_ID,
+                            second.desc.table_base,
+                            second.desc.table_base + second.table_bytes());
+  ctl_lead(lead);
+  host.ring_doorbell();
+  host.enable(1);
+  base = cycles;
+  first_offer = DISCARD_NONE;
+  beat_at = 0;
+  due = 0;
+
+  if (reference) begin
+    while (!second.record_done && cycles - base < 20000) @(posedge clk);
+    host.wait_all();
+    host.final_checks();
+    require(first.status == RSY_DD_ST_OK && second.status == RSY_DD_ST_OK,
+            {what, ": a job did not complete OK"});
+    require(ctl_desc_lasts.size() == 2, {what, ": B's descriptor was not read once"});
+    if (ctl_desc_lasts.size() < 2) return;
+    d = ctl_desc_lasts[1];
+    ctl_table_offers_of(second, d, offers);
+    require(offers.size() > 0, {what, ": B's table was not read"});
+    if (offers.size() == 0) return;
+    beat_at = d - base;
+    due = offers[0] - d;
+    require(due == DISCARD_TABLE_DUE, $sformatf(
+            "%0s: B's first table AR first offered %0d cycles after its descriptor's last beat",
+            what, due));
+    require(first.record_offer > offers[0] + DISCARD_LAST, $sformatf(
+            "%0s: A's record AW at %0d, too soon after B's first table AR at %0d", what,
+            first.record_offer, offers[0]));
+    return;
+  end
+
+  ctl_wait_for(base + free_beat + offset, lead, what);
+  irq_watch = abort;
+
+  // the memory draws ARREADY for cycle P + 1 at the edge that ends P, so it is lowered a
+  // cycle ahead of the write's PREADY
+  if (stall)
+    fork
+      begin
+        do @(posedge clk); while (cycles + 1 < base + free_beat + offset);
+        #1 u_hbm.set_ready(0, 100, 100);
+      end
+    join_none
+  ctl_write(abort ? RSY_DD_REG_CTRL : RSY_DD_REG_DESC_TAIL,
+            abort ? 1 << RSY_DD_CTRL_ABORT : 32'(second.index), p, slverr);
+  if (stall) begin
+    host.idle(30);
+    u_hbm.set_ready(100, 100, 100);
+  end
+  require(!slverr, {what, ": the write returned PSLVERR"});
+  require(ctl_desc_lasts.size() == 2 && ctl_desc_lasts[1] == base + free_beat, $sformatf(
+          "%0s: B's descriptor beat moved from %0d", what, free_beat));
+  require(p == base + free_beat + offset, $sformatf("%0s: PREADY landed at the beat + %0d", what,
+                                                    int'(p - base) - int'(free_beat)));
+  require(!first.record_offered, {what, ": A offered its record before the write"});
+  d = base + free_beat;
+
+  if (abort) begin
+    while (!irq_seen && cycles - p < 20000) @(posedge clk);
+    require(irq_seen, {what, ": no ABORT_DONE interrupt"});
+    settle_aborted(first, p);
+  end else begin
+    host.wait_completion(first);
+    require(first.status == RSY_DD_ST_OK, {what, ": A did not complete OK"});
+    while (ctl_table_lasts.size() < ctl_table_accepts.size() && cycles - p < 5000)
+      @(posedge clk);
+    host.idle(100);
+  end
+
+  // B's table ARs up to this point, all of them before its fetch again
+  ctl_table_offers_of(second, d, offers);
+  if (offers.size() > 0) first_offer = int'(offers[0]) - int'(p);
+  foreach (offers[i])
+  require(offers[i] <= p + DISCARD_TABLE_LAST, $sformatf(
+          "%0s: a table AR of the discarded descriptor first offered in cycle P + %0d", what,
+          offers[i] - p));
+  if (d + DISCARD_TABLE_DUE <= p && !stall)
+    require(offers.size() > 0 && offers[0] == d + DISCARD_TABLE_DUE, $sformatf(
+            "%0s: B's first table AR, due before the write, not offered in its cycle", what));
+  require(ctl_table_lasts.size() == ctl_table_accepts.size(), $sformatf(
+          "%0s: %0d table reads accepted, %0d returned", what, ctl_table_accepts.size(),
+          ctl_table_lasts.size()));
+  if (stall && offers.size() > 0 && offers[0] == p + 1)
+    require(count_after(ctl_table_accepts, p, p + 1) == 0 && count_after(ctl_table_accepts, p)
+            == 1, {what, ": the table AR offered in P + 1 did not wait at the port"});
+  require(u_hbm.injected_errors - injected == (offers.size() > 0), $sformatf(
+          "%0s: %0d table errors injected with %0d table ARs of B", what,
+          u_hbm.injected_errors - injected, offers.size()));
+  require(!second.row_read_seen && !second.record_offered
+          && host.memory.read32(second.slot) == second.words[31:0],
+          {what, ": the discarded descriptor ran"});
+  host.read_expect(RSY_DD_REG_DESC_HEAD, 1, {what, ", DESC_HEAD"});
+  if (abort) expect_irq_bits(1 << RSY_DD_IRQ_ABORT_DONE, what);
+  irq_watch = 0;
+
+  // a new table, and B posted or enabled again
+  u_hbm.clear_injections();
+  foreach (entries[r]) entries[r] = (entries[r] + 1 + rnd.range(0, DISCARD_ROOM - 1))
+      % (DISCARD_ROOM + 1);
+  host.write_table(second.desc.table_base, entries);
+  second.model = new(second.desc);
+  second.model.set_offsets(entries);
+  second.model.compute(rows);
+  second.allowed_status = 8'(1) << second.model.status;
+  second.table_reads.delete();
+  if (abort) ctl_write(RSY_DD_REG_CTRL, 1 << RSY_DD_CTRL_ENABLE, p_resume, slverr);
+  else ctl_write(RSY_DD_REG_DESC_TAIL, 32'(host.tail), p_resume, slverr);
+  host.wait_all();
+  host.final_checks();
+  require(second.status == RSY_DD_ST_OK, {what, ": B did not complete OK when fetched again"});
+  require(ctl_desc_accepts.size() == 3 && ctl_desc_addresses[2] == second.slot
+          && ctl_desc_accepts[2] > p_resume, $sformatf(
+          "%0s: %0d descriptor reads, B's slot not read again after the resuming write", what,
+          ctl_desc_accepts.size()));
+  progress($sformatf("%0s: descriptor beat %0d, PREADY %0d, first table AR of B at P%0s%0d", what,
+                     d, p, first_offer < 0 ? "" : "+", first_offer));
+endtask
+
+task automatic test_table_discard();
+  longint unsigned free_beat;
+  longint unsigned due;
+  longint unsigned unused;
+  int first_offer;
+  int unsigned round = 0;
+  string names[4] = '{"DESC_TAIL", "ABORT", "DESC_TAIL with ARREADY low",
+                      "ABORT with ARREADY low"};
+  string outcome[4] = '{"", "", "", ""};
+
+  discard_round(0, 0, 0, round++, 1, 0, free_beat, due, first_offer);
+  for (int kind = 0; kind < 4; kind++)
+  for (int unsigned offset = DISCARD_FIRST; offset <= DISCARD_LAST; offset++) begin
+    discard_round(kind[0], kind[1], offset, round++, 0, free_beat, unused, unused, first_offer);
+    outcome[kind] = {outcome[kind], (first_offer == DISCARD_NONE) ? $sformatf(" %0d:none", offset)
+                     : $sformatf(" %0d:P%0s%0d", offset, first_offer < 0 ? "" : "+",
+                                 first_offer)};
+  end
+  $display("TABLE_DISCARD %0s %0d rounds, B's first table AR %0d cycles after its descriptor beat",
+           build_name, round, due);
+  foreach (names[kind])
+  $display("TABLE_DISCARD %0s: first table AR of B for PREADY at the beat + n:%0s", names[kind],
+           outcome[kind]);
+endtask
+
 task automatic run_ctl_tests(input string name, output bit handled);
   handled = 1;
   case (name)
@@ -642,6 +1016,8 @@ task automatic run_ctl_tests(input string name, output bit handled);
     "desc_error_abort": test_desc_error_abort();
     "table_busy": test_table_busy();
     "abort_enable": test_abort_enable();
+    "start_enable_clear": test_start_enable_clear();
+    "table_discard": test_table_discard();
     default: handled = 0;
   endcase
 endtask
