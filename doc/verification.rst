@@ -67,8 +67,9 @@ Features and tests
        reset values (Reset)
      - ``reset_mid_traffic``, ``reset_all_queues``
      - ``rsy_tb`` assertions, host model
-   * - APB accesses set up while ``rst_n`` is low, in the cycle it rises and
-       in the cycle before R, held until they complete, and an ordinary access
+   * - APB accesses set up in the cycle before ``rst_n`` falls, while it is
+       low, in the cycle it rises and in the cycle before R, held until they
+       complete, and an ordinary access
        set up in R: reads of ``CONFIG``, of queue 1's ``QUANTUM``, ``QSTATUS``
        and ``DESC_SIZE`` and of an unmapped address, writes of ``INTERVAL`` and
        of the last queue's ``QUANTUM`` (Reset, Registers)

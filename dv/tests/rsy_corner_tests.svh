@@ -491,9 +491,11 @@ always @(posedge clk) begin
   end
 end
 
-// setup is the setup cycle relative to the release cycle R, and rst_n rises in cycle R-2
+// setup is the setup cycle relative to the release cycle R. rst_n falls in cycle R-10 and
+// rises in cycle R-2, so an access set up in R-11 has only its access phase in reset.
 task automatic held_access_trial(held_access_t access, int setup);
   localparam int unsigned RESET_CYCLES = 8;
+  longint unsigned fall;
   longint unsigned rise;
   longint unsigned release_cycle;
   longint unsigned setup_cycle;
@@ -506,8 +508,8 @@ task automatic held_access_trial(held_access_t access, int setup);
                           setup < 0 ? -setup : setup);
 
   @(negedge clk);
-  rst_n = 0;
-  rise = cycles + RESET_CYCLES;
+  fall = cycles + 1;
+  rise = fall + RESET_CYCLES;
   release_cycle = rise + 2;
   setup_cycle = longint'(release_cycle) + longint'(setup);
   held_in_reset = 0;
@@ -518,6 +520,7 @@ task automatic held_access_trial(held_access_t access, int setup);
   held_watch = 1;
 
   forever begin
+    if (cycles == fall) rst_n = 0;
     if (cycles == rise) rst_n = 1;
     if (cycles == setup_cycle) begin
       host.apb.expect_one_wait = setup >= 0;
@@ -580,7 +583,7 @@ task automatic test_apb_reset_hold();
   bit [31:0] config_value = {
     8'(BEAT_BYTES), 3'b000, 5'(RSY_BIN_W), 4'(RSY_QUEUES), 4'(RSY_LEVELS), 8'(RSY_H)
   };
-  int setups[$] = '{-6, -3, -2, -1, 0};
+  int setups[$] = '{-11, -6, -3, -2, -1, 0};
   held_access_t accesses[$];
   int unsigned trial = 0;
   watchdog_limit = cycles + 20000;
@@ -610,7 +613,7 @@ task automatic test_apb_reset_hold();
 
   require(u_hbm.reads.size() == 0 && u_hbm.write_address.size() == 0,
           "AXI request with no queue enabled");
-  $display("%0s: %0d accesses set up from R-6 to R, PREADY expected in R+%0d", test_name, trial,
+  $display("%0s: %0d accesses set up from R-11 to R, PREADY expected in R+%0d", test_name, trial,
            HELD_READY);
 endtask
 
