@@ -200,7 +200,7 @@ The math and the data path
        R beats stalled (Performance, Descriptor)
      - ``throughput_pitch``
      - One job of the Performance shape per residue and row width, each run
-       alone with a random 64-byte ``OUT_BASE`` and B responses 1 to 60
+       alone with a random 64-byte ``OUT_BASE`` and B responses 20 to 60
        cycles after the last W beat. Each rate, from the first row AR to the
        last output B, is printed and required to be at least 0.90 x 2R.
        ``make throughput-dd`` gathers the sixteen rates of a run in one row

@@ -95,6 +95,7 @@ module rsy_hbm
   int unsigned ar_ready_percent = 80;
   int unsigned aw_ready_percent = 80;
   int unsigned w_ready_percent = 80;
+  int unsigned b_latency_min = 1;
   int unsigned b_latency_max = 40;
   bit check_regions = !DEDISPERSION;
   bit fail_on_4k_cross = 1;
@@ -164,7 +165,8 @@ module rsy_hbm
     w_ready_percent  = w_percent;
   endfunction
 
-  function automatic void set_b_latency(int unsigned most);
+  function automatic void set_b_latency(int unsigned most, int unsigned least = 1);
+    b_latency_min = least;
     b_latency_max = most;
   endfunction
 
@@ -516,7 +518,7 @@ module rsy_hbm
 
       if (write_address[0].received == write_address[0].beats) begin
         write_burst_t burst = write_address.pop_front();
-        burst.ready_cycle = cycle + random.range(1, b_latency_max);
+        burst.ready_cycle = cycle + random.range(b_latency_min, b_latency_max);
         responses.push_back(burst);
       end
     end

@@ -928,9 +928,8 @@ task automatic pitch_sweep(bit narrow);
   in_base = host.allocate(256 * desc.in_pitch);
   host.write_rows(in_base, desc.in_pitch, rows, narrow);
 
-  // the memory model draws the B latency from one cycle up, so its top of 60 stands for 20 to 60
   target_memory(stalls);
-  u_hbm.set_b_latency(60);
+  u_hbm.set_b_latency(60, 20);
 
   for (int unsigned n = 0; n < PITCH_RESIDUES; n++) begin
     int unsigned residue = 64 * n;
