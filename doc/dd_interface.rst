@@ -347,16 +347,16 @@ The completion record is written over the job's own descriptor slot.
      - ABORTED
      - Software aborted the job
 
-Where several apply, the status is the first of ABORTED, INVALID,
-READ_ERROR, RANGE, WRITE_ERROR in that order, so an invalid descriptor that is
-running when an abort reaches it completes with status ABORTED. A job's start
-is the cycle in which it becomes the running job (see Jobs), which comes after
-the previous completion's B and after the last beat of its own descriptor
-read, and at most 40 cycles after the later of the two while ENABLE is set. A
-job's cycle count is therefore at least A minus the cycle in which its first
-row AR is first offered, and at most A minus the cycle of the later of those
-two events. A table job can start before its first table burst has returned,
-so its count also holds that wait.
+Where several apply, the status is the first of ABORTED, INVALID, READ_ERROR,
+RANGE, WRITE_ERROR in that order, so an invalid descriptor that is running when
+an abort reaches it completes with status ABORTED. A job's start is the cycle
+in which it becomes the running job (see Jobs), which comes after the previous
+completion's B and after the last beat of its own descriptor read, and at most
+40 cycles after the later of the two while ENABLE is set. A job's cycle count
+is therefore at least A minus the cycle in which its first row AR is first
+offered, and at most A minus the cycle of the later of the previous
+completion's B and its own descriptor's last R beat. A table job can start
+before its first table burst has returned, so its count also holds that wait.
 
 The math
 ========
@@ -484,7 +484,7 @@ them.
 The job's configuration is copied at its start, and no register write changes
 a running job. An invalid descriptor becomes the running job in turn, reads
 and writes nothing but its completion record, and completes with status
-INVALID, or ABORTED when an abort reaches it while it runs.
+INVALID.
 
 The start rule counts from the previous completion record's B response to the
 job's first row AR. When the job's descriptor has returned its last R beat by
@@ -493,12 +493,13 @@ by that B too, the job's first row AR is first offered within 32 cycles of the
 B. The job's first table burst is not counted by the rule. It is read when the
 descriptor is validated, with its AR first offered 9 cycles after the
 descriptor's last R beat, or later while another AR waits for ``axi_arready``
-or a table read of the running job waits to be offered, so a descriptor that
-is held in time has its first table burst back before the B. When that burst
-returns after the B, the first row AR waits for its last beat. A
-``DESC_TAIL`` write with PREADY in cycle P, which could withdraw the held
-descriptor, keeps its first table AR from being first offered in cycle P+2, so
-an AR due then is first offered a cycle later.
+or a table read of the running job waits to be offered, so a descriptor that is
+held in time has its first table burst back before the B. When that burst
+returns after the B, the first row AR waits for its last beat. Every
+``DESC_TAIL`` write, whether or not it withdraws the held descriptor, keeps
+that descriptor's first table AR from being first offered in cycle P+2, where P
+is the write's PREADY cycle. When the descriptor stays posted, an AR due in P+2
+is first offered in P+3.
 
 Completion
 ----------
@@ -538,8 +539,9 @@ Writing 1 to ``CTRL.ABORT`` aborts the engine:
   still outstanding is dropped when it returns, with its response. A
   descriptor read is still outstanding if its last R beat comes in cycle P or
   later. One whose last beat came earlier has returned, so an error response
-  on it halts the ring. A table read of a discarded descriptor is dropped
-  when it returns, and no table AR of it is first offered later than P+1.
+  on it halts the ring. No table AR of the discarded descriptor is first
+  offered after cycle P+1, and every table read of it is dropped when it
+  returns.
 * ``STATUS.ABORT_DONE`` and ``IRQ_STATUS.ABORT_DONE`` are set once no job is
   running and no read or write is outstanding. Until then the engine neither
   fetches nor starts a job, whatever ENABLE holds.
@@ -564,8 +566,8 @@ has not started by then is withdrawn:
   not halt the ring. A read whose last R beat came in cycle P-1 or earlier has
   returned before the write, and an error response on it halts the ring as
   usual.
-* a held descriptor is discarded. A table AR of it is first offered in cycle
-  P+1 at the latest, and every table read of it is dropped when it returns.
+* a held descriptor is discarded, and its table reads end as they do after an
+  abort (see Controls).
 
 A job whose start is in cycle P+1 or earlier runs and completes as usual. Its
 start is the cycle from which its completion record counts its cycles. A

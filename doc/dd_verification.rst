@@ -1128,10 +1128,10 @@ What is not tested
   the previous record's B with the descriptor already held. A start that
   waits on its own descriptor's last beat, or on a table burst, is not swept
   against the write.
-* A ``DESC_TAIL`` write whose PREADY falls 7 cycles after a held table
-  descriptor's last beat delays its first table AR by one cycle, as Fetch and
-  order states. The job unit bench drives the wait, but no top-level test
-  places such a write.
+* A ``DESC_TAIL`` write that leaves a held table descriptor posted, with PREADY
+  7 cycles after the descriptor's last beat, delays its first table AR by one
+  cycle, as Fetch and order states. The job unit bench drives the wait, but no
+  top-level test places such a write.
 * An error on the first table burst of a held job that is not aborted is
   simulated in ``read_errors`` only where that burst happens to be read
   while the job before it runs, and no top-level test requires it. The fetch

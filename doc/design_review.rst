@@ -3,12 +3,12 @@ Design review
 =============
 
 The architecture was reviewed against the requirements before the RTL was
-written, and the same reading was repeated on the specification later. Each
-row gives a case that failed on the plan, its severity, the fix that the
-specification now carries, and the test or run that covers it. Test names are
-entries of ``dv/tests/tests.list`` run by ``make test``. The Status column gives the
-result of the last ``make test`` run on both builds, and the known-issues list
-of the README names every row whose test fails.
+written, and the same reading was repeated on the specification later. Each row
+gives a case that failed on the plan, its severity, the fix that the
+specification carries, and the test or run that covers it. Test names are
+entries of ``dv/tests/tests.list`` run by ``make test``. The Status column
+gives the result of the last ``make test`` run on both builds, and the
+known-issues list of the README names every row whose test fails.
 
 First review
 ============
@@ -127,7 +127,8 @@ First review
 Second review
 =============
 
-These cases were found later by reading the plan and the requirements.
+These cases were found later by reading the plan and the requirements, and S6
+in a directed simulation.
 
 .. list-table::
    :header-rows: 1
@@ -192,7 +193,7 @@ These cases were found later by reading the plan and the requirements.
      - An APB access whose setup phase fell in reset completed in the cycle
        after the release on word 0, so a CONFIG or QSTATUS read returned ID
        with OKAY, an unmapped read got no PSLVERR and an INTERVAL write got
-       PSLVERR. The engine's bank had been mended for the same case (C1).
+       PSLVERR. The engine's bank handles the same case (C1).
      - medium
      - An access open at the release is decoded from the held APB inputs
        and completes in R+2, as in the engine's bank.
@@ -443,17 +444,17 @@ as ``unit:test``.
        without stalls and 8-bit rows with stalls), ``out:rate_pitch``
      - passes
    * - C14
-     - Job A's record B in cycle E, descriptor B held, and a CTRL write of 0
-       with PREADY in E+2. ENABLE falls only after the PREADY cycle and the
-       start is registered, so B started in E+3 and ran with ENABLE reading
-       0. With ABORT written instead, B started rather than being discarded
-       and completed ABORTED.
+     - Job A's completion B response in cycle E, job J held, and a CTRL
+       write of 0 with PREADY in E+2. ENABLE falls only after the PREADY
+       cycle and the start is registered, so J started in E+3 and ran with
+       ENABLE reading 0. With ABORT written instead, J started rather than
+       being discarded and completed ABORTED.
      - medium
      - The register bank flags a CTRL write that clears ENABLE or sets
        ABORT in its PREADY cycle, and no job starts with the flag set.
        Controls states that no job starts after that cycle.
      - ``start_enable_clear``, with ``a_start_idle`` on every test,
-       ``job`` and ``regs`` unit tests, ``prog_job``
+       ``job:basic``, ``job:abort``, ``regs:ctrl``, ``prog_job``
      - passes
    * - C15
      - A held table descriptor discarded by ABORT or by ``DESC_TAIL``
@@ -466,5 +467,5 @@ as ``unit:test``.
        register or ``DESC_TAIL`` write, so no such AR is first offered after
        P+1, which the specification states.
      - ``table_discard``, with ``a_table_in_job`` and ``a_table_address``
-       on every test, ``fetch`` unit tests
+       on every test, ``fetch:discard``, ``fetch:held_busy``
      - passes

@@ -127,9 +127,8 @@ cycle R is the first cycle after the release. An APB access that is still open
 in cycle R, because its setup phase or part of its access phase fell in reset,
 is decoded from the held APB inputs and completes as the access that the master
 presented, with ``apb_pready`` high in cycle R+2. An access whose setup phase is
-in cycle R also completes in cycle R+2, and the testbench checks that such an
-access completes correctly. The block issues no AXI transfer until software
-enables a queue.
+in cycle R also completes in cycle R+2. The block issues no AXI transfer until
+software enables a queue.
 
 AXI use
 =======
@@ -415,18 +414,17 @@ fraction of the bins, which must lie within 0.02 (absolute) of
 ``QUANTUM_q / sum(QUANTUM)``.
 
 The fairness target is met for weights whose deficit round-robin cycle is 64
-spectra long, so that every window holds one whole cycle (``fairness_weights``),
-and for equal quanta on spectra of mixed sizes (``fairness_mixed``). It is
-missed for other legal weights. Each
+spectra long, so that every window holds one whole cycle
+(``fairness_weights``), and for equal quanta on spectra of mixed sizes
+(``fairness_mixed``). It can be missed for other legal weights, as below. Each
 round dispatches a queue whose quantum covers its spectrum, but a queue with a
 smaller quantum only in some rounds, so a window that holds more of the rounds
 without those queues gives the larger quanta more than their share. The
 deviations below are the worst over every window of 64 consecutive completions
 after the first 32, with every queue backlogged with 1,024-bin spectra
-(``fairness_window``, which ``make test`` runs as a known failure). They
-depend on the order in which the queues' deficits start, which the descriptor
-read latencies at start-up set, and are those of the seeds that ``make test``
-runs.
+(``fairness_window``, which ``make test`` runs as a known failure). They depend
+on the order in which the queues' deficits start, which the descriptor read
+latencies at start-up set, and are those of the seeds that ``make test`` runs.
 
 .. list-table::
    :header-rows: 1
@@ -493,8 +491,8 @@ Writing 1 to ``QCTRL.ABORT`` aborts the queue:
   Until then the queue neither fetches nor dispatches, whatever ENABLE holds.
   An ENABLE written with ABORT, or while the abort is in progress, takes
   effect when ``ABORT_DONE`` is set, and the queue then fetches and dispatches
-  again. ``ABORT_DONE`` stays set until the next ``QCTRL`` write with ABORT or
-  ENABLE set.
+  again. ``QSTATUS.ABORT_DONE`` stays set until the next ``QCTRL`` write with
+  ABORT or ENABLE set.
 * an error response to a stale descriptor read is dropped with its data and
   does not halt the queue.
 
@@ -625,15 +623,13 @@ queues carry on unchanged.
 Registers
 =========
 
-Every register is 32 bits wide. An APB access has one wait state:
-``apb_pready`` is high in the second cycle of the access phase. An access that
-is still open when the synchronized reset is released is decoded from the held
-APB inputs and has two wait states after the release, with ``apb_pready`` high
-in cycle R+2 as defined under Reset. An access to an address that is not in the
-tables, a write to a read-only register, a write to a queue ring register while
-the queue is not idle, and a ``DESC_SIZE`` or ``CAND_SIZE`` value out of range
-complete with PSLVERR, read as 0 and change nothing. Queue blocks of queues
-that the build does not have are unmapped.
+Every register is 32 bits wide. An APB access has one wait state, with
+``apb_pready`` high in the second cycle of its access phase. An access that is
+still open in cycle R completes in cycle R+2 (see Reset). An access to an
+address that is not in the tables, a write to a read-only register, a write to
+a queue ring register while the queue is not idle, and a ``DESC_SIZE`` or
+``CAND_SIZE`` value out of range complete with PSLVERR, read as 0 and change
+nothing. Queue blocks of queues that the build does not have are unmapped.
 
 Global registers
 ----------------
@@ -838,8 +834,8 @@ Queue q's block starts at ``0x100 + 0x80 * q``.
 
 ``irq[q]`` is high while ``IRQ_STATUS & IRQ_ENABLE`` of queue q is not zero. An
 event and a write of 1 to the same IRQ_STATUS bit in the same cycle leave the
-bit set. A write to ``QCTRL`` with ABORT set also takes the written ENABLE and
-DRAIN values.
+bit set. A write to ``QCTRL`` with ABORT set also writes ENABLE and DRAIN,
+and ENABLE takes effect as given under Queue controls.
 
 Performance
 ===========

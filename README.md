@@ -195,16 +195,16 @@ in 1.0.1:
   the candidate FIFO. Over 1,024-cycle intervals the small build's cut is 6.46%
   (`isolation_interval small`, seed 2, listed in
   `dv/tests/known_failures.list`).
-- Fairness over 64 spectra is missed for weights whose deficit round-robin
+- Fairness over 64 spectra can be missed for weights whose deficit round-robin
   cycle does not fit a window whole. The worst deviation is 0.0260 (large,
-  quanta 1024 512 512 256 256 256 128 128), 0.0243 (large, 1024 896 768 640
-  512 384 256 128) and 0.0223 (small, 1024 512 128 128) against 0.02
+  quanta 1024 512 512 256 256 256 128 128), 0.0243 (large, 1024 896 768 640 512
+  384 256 128) and 0.0223 (small, 1024 512 128 128) against 0.02
   (`fairness_window`, listed in `dv/tests/known_failures.list`). Each round
   dispatches queue 0, but the small-quantum queues only in some rounds, so a
   window that holds more of the rounds without them gives the larger quanta
-  more than their share. The figure depends on the order in which the queues' deficits start:
-  seeds 1 to 7 give 0.0104 to 0.0260 for the first quanta, 0.0191 to 0.0260 for
-  the second (seeds 2 to 7) and 0.0112 to 0.0223 in the small build.
+  more than their share. The figure depends on the order in which the queues'
+  deficits start, which the descriptor read latencies set, and the values above
+  are those of the listed seeds.
 - The requirements' wait bound of one spectrum from each other queue is met
   only for a queue whose quantum is at least its spectrum size and that is not
   charged. A queue needs up to `ceil((nbins + C) / QUANTUM)` visits for a
@@ -343,12 +343,13 @@ to 450 cycles. Slack is in ps at 2222 ps. The RTL measured is that of commit
 | Netlist runs top-level tests | pass | `shapes`, `random` pass, synthesized and routed | the same | `make gate-test BLOCK=dd BUILD=... [NETLIST=...]` |
 | Netlist from X leaves reset with every control output known | pass | pass, synthesized and routed | the same | `make gate-reset BLOCK=dd BUILD=... [NETLIST=...]` |
 
-The table-throughput jobs are each one pass at C = 256, s = 0, k = log2 R and
-T_out = 256 over the same 16-bit rows (L = T_out + 2^k + 7, `IN_PITCH` 576
-bytes), with no R stalls. Table entries are drawn from 0 to 8 samples, so every
-window starts in its row's first beat and ends in the same beat as without a
-table, and the row reads are the same. The table starts a 512-byte block (one
-burst) or lies 64 bytes before a block's end (two bursts). Each job runs alone
+The table-throughput jobs are each one pass at C = 256, s = 0, k = log2 R,
+shift log2 R and T_out = 256 over the same 16-bit rows (L = T_out + 2^k + 7,
+`IN_PITCH` 576 bytes), with `OUT_PITCH` 512 bytes and no R stalls. Table
+entries are drawn from 0 to 8 samples, so every window starts in its row's
+first beat and ends in the same beat as without a table, and the row reads are
+the same. The table starts either at the start of a 512-byte block (one burst)
+or 64 bytes before a block's end (two bursts). Each job runs alone
 (`throughput_table`) or behind a lead job without a table, and the two-burst
 table also behind a lead with a two-burst table (`throughput_table_behind`).
 
