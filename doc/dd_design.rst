@@ -77,8 +77,8 @@ that write in its PREADY cycle (``regs_enable_clear``) and no job starts then.
 The flag is decoded in the access's first cycle, from APB inputs that hold
 until PREADY, so it reaches the start logic straight from a register.
 A held descriptor with Table set is shown to the row fetch so that its first
-table burst can be read early. An abort or a withdrawing ``DESC_TAIL`` write
-discards the held descriptor in the cycle after the write's PREADY, a cycle
+table burst can be read early. An abort, a ring register write or a
+withdrawing ``DESC_TAIL`` write discards the held descriptor in the cycle after the write's PREADY, a cycle
 before the preview falls, so in that cycle the held request waits
 (``job_next_wait``). Every ``DESC_TAIL`` write makes it wait, which keeps the
 16-bit withdrawal compare off the AR channel at the cost of one cycle for a

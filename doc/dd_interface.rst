@@ -1021,8 +1021,14 @@ table burst can be read early.
      - Its c
    * - ``job_next_discard``
      - 1
-     - Pulse: the held descriptor was discarded by an abort. Its table reads
-       still outstanding are dropped when they return
+     - Pulse: the held descriptor was discarded by an abort, a ring register
+       write or a withdrawing ``DESC_TAIL`` write. Its table reads still
+       outstanding are dropped when they return
+   * - ``job_next_wait``
+     - 1
+     - The held descriptor's table request must not be taken this cycle (the
+       cycle after an abort, a ring register write or any ``DESC_TAIL``
+       write)
 
 At ``job_start`` the held descriptor becomes the running job, so a first table
 burst already read belongs to it.
@@ -1307,9 +1313,16 @@ Registers and job control
      - 1
      - Pulse: 1 written to ``CTRL.ENABLE`` with ``CTRL.ABORT`` 0, in the
        cycle after the write's PREADY cycle
+   * - ``regs_enable_clear``
+     - 1
+     - The PREADY cycle of a CTRL write with ENABLE 0 or ABORT 1
    * - ``regs_ring_write``
      - 1
      - Pulse: an accepted write to a ring register (base or size)
+   * - ``regs_tail_write``
+     - 1
+     - Pulse: a write to ``DESC_TAIL``, in the cycle after the write's PREADY
+       cycle
    * - ``regs_desc_base``, ``regs_desc_size``, ``regs_desc_tail``
      - 40, 4, 16
      - Ring registers
