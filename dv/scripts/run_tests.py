@@ -285,9 +285,12 @@ def main():
             for future in concurrent.futures.as_completed(futures):
                 test = future.result()
                 entry = known_entry(known, test)
+                if entry:
+                    entry["used"] = True
                 if not test["reason"]:
                     word = "PASS"
-                    detail = "listed as a known failure but passed" if entry else ""
+                    detail = f"listed in {entry['where']} but passed" if entry else ""
+                    test["listed"] = bool(entry)
                 elif not entry:
                     word = "FAIL"
                     detail = test["reason"]
@@ -309,7 +312,16 @@ def main():
     passed = sum(test["word"] == "PASS" for test in results)
     failed = sum(test["word"] == "FAIL" for test in results)
     known_count = sum(test["word"] == "KNOWN" for test in results)
-    print(f"{passed} passed, {failed} failed, known: {known_count}")
+    listed_passed = sum(bool(test.get("listed")) for test in results)
+
+    # an entry of a test that ran but that matched none of its runs names no run any more
+    names = {test["name"] for test in tests}
+    for key, entry in known.items():
+        if key[0] in names and not entry.get("used"):
+            print(f"STALE {entry['where']}: no run of {' '.join(key)} in the test lists")
+            listed_passed += 1
+    print(f"{passed} passed, {failed} failed, known: {known_count}"
+          + (f", listed but not failing: {listed_passed}" if listed_passed else ""))
     if args.json:
         with open(args.json, "w") as handle:
             json.dump(results, handle, indent=1)
