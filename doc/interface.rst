@@ -449,7 +449,8 @@ q no other queue is dispatched more than that number of times. The
 requirements' wait bound of one spectrum from each other queue is therefore met
 only for a queue whose quantum is at least its spectrum size and that is not
 charged. A queue with a quantum of 256 on 1,024-bin spectra waits for four
-dispatches of each other queue (``wait_small_quantum``).
+dispatches of each other queue in both builds (``wait_small_quantum``, run
+by ``make test``).
 
 Dispatch copies the descriptor, the queue number and ``QUOTA_SPECTRUM`` into
 the job slot, and every later use of the job's configuration reads the slot.
