@@ -928,7 +928,7 @@ the other.
        the cycles before have all gone to ring r, at least one whole burst
        of them (8 beats large, 16 small)
      - large small
-     - ``random`` (large), ``throughput_table_behind`` (small)
+     - ``throughput_table_behind`` (large seed 37, small seed 25)
    * - ``c_window_4k``
      - A row burst that is not the first of its stream starts on a 4 KB
        boundary, so the row's window crosses it
@@ -945,8 +945,10 @@ Some points are approximations of the event named in the requirements:
   the table as last read at each address, so a table rewritten at the same
   address by a later job between the reads and the record would be judged on
   the new entries.
-* ``c_ring_run_stall`` is hit in one test per build, and by the seeds of
-  those runs rather than by a test written for it.
+* ``c_ring_run_stall`` is hit in one run per build, by the seed of that run
+  rather than by a test written for it. In the large build ``random`` seeds
+  100 to 172 and ``throughput_table_behind`` seeds 26 to 36 miss it, so a
+  change of the RTL's timing can leave it unhit.
 
 Coverage
 ========
