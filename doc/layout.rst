@@ -195,11 +195,12 @@ Dedispersion engine
 -------------------
 
 Figures from ``make pnr BLOCK=dd BUILD=large`` and ``make pnr BLOCK=dd
-BUILD=small``, in ps for slack. Both runs were made on one exported copy of
-commit 6accd02, whose RTL was last changed in 67b667f, so that synthesis, the
+BUILD=small``, in ps for slack. Both runs were made on exported copies of
+commit 6205935, whose RTL was last changed in e0ab386, so that synthesis, the
 layout and the netlist checks below read the same RTL. The run time is the
-wall-clock time of the make command, synthesis included, on four cores of a
-shared machine, and the memory is the flow's peak.
+wall-clock time of the make command, synthesis included, on a machine of eight
+cores that ran both layouts, coverage and regressions at once, and the memory
+is the flow's peak.
 
 .. list-table::
    :header-rows: 1
@@ -210,32 +211,32 @@ shared machine, and the memory is the flow's peak.
      - small
    * - Setup WNS, TNS at WC
      - 0 or more
-     - 285.8, 0.0
-     - 515.1, 0.0
+     - 204.9, 0.0
+     - 542.8, 0.0
    * - Hold WNS, TNS at WC
      - 0 or more
-     - 59.4, 0.0
-     - 61.5, 0.0
+     - 58.8, 0.0
+     - 58.3, 0.0
    * - Setup WNS, TNS at BC
      - 0 or more
-     - 1027.1, 0.0
-     - 1056.2, 0.0
+     - 948.0, 0.0
+     - 1095.5, 0.0
    * - Hold WNS, TNS at BC
      - 0 or more
-     - 17.0, 0.0
-     - 17.8, 0.0
+     - 18.8, 0.0
+     - 19.3, 0.0
    * - Area, utilization
      -
-     - 114,806 um2, 47%
-     - 52,881 um2, 47%
+     - 115,304 um2, 47%
+     - 52,756 um2, 47%
    * - Cells (macros)
      -
-     - 346,436 (42)
-     - 139,698 (21)
+     - 351,464 (42)
+     - 139,474 (21)
    * - Routed nets
      - every net
-     - 360,488 of 360,488
-     - 146,682 of 146,682
+     - 365,516 of 365,516
+     - 146,458 of 146,458
    * - Router DRC violations
      - 0
      - 0
@@ -250,12 +251,13 @@ shared machine, and the memory is the flow's peak.
      - 788 of 788
    * - Run time, peak memory
      -
-     - 16.2 min, 5.1 GB
-     - 4.5 min, 2.5 GB
+     - 56.3 min, 4.9 GB
+     - 33.6 min, 2.6 GB
 
-Synthesis of the same copy gave +202.0 ps of setup slack at WC and 302,982
-cells for the large build, and +213.0 ps and 121,764 cells for the small one
-(``make synth BLOCK=dd``, ``make synth-small BLOCK=dd``).
+Synthesis of the same copies gave +141.8 ps of setup slack at WC and 303,027
+cells (80,064 registers) for the large build, and +198.2 ps and 122,519 cells
+(31,048 registers) for the small one (``make synth BLOCK=dd``, ``make
+synth-small BLOCK=dd``).
 
 Netlist checks
 ==============

@@ -677,20 +677,21 @@ of the three test lists, merges the data and prints three parts:
   does not have it, and the tests that hit it, or ``ZERO`` and the build where
   a listed build has no hit.
 
-The target fails when a test fails that is not in the known-failures list,
-when lines or branches are under 90%, when a cover point of the table above is
-missing from the data or has no hit in a listed build, or when ``rsy_cover``
-has a point that the table does not list. A data file that is named but
-missing, a line of a data file that cannot be parsed or a run folder that names
-no build also fails it. A run that ends before it writes its data adds no hits. The coverage data of each run stays in
+The target fails when a run fails other than as its known-failures entry
+expects, when lines or branches are under 90%, when a cover point of the table
+above is missing from the data or has no hit in a listed build, or when
+``rsy_cover`` has a point that the table does not list. A data file that is
+named but missing, a line of a data file that cannot be parsed or a run folder
+that names no build also fails it. A run that ends before it writes its data
+adds no hits. The coverage data of each run stays in
 ``build/coverage/<test>_<build>_<seed>/coverage.dat``.
 
 Results
 =======
 
-The figures below are from ``make coverage`` over the three test lists, 87
-runs. The two runs of ``isolation_sparse`` are known failures and leave no
-coverage data, so the figures come from the other 85.
+The figures below are from ``make coverage`` over the three test lists on
+commit 6205935, 112 runs. Each of the six known failures runs to its end and
+adds its data like any other run.
 
 .. list-table::
    :header-rows: 1
@@ -700,10 +701,10 @@ coverage data, so the figures come from the other 85.
      - Result
    * - Lines under ``rtl/``
      - 90%
-     - 99.9% (1808 of 1810)
+     - 99.5% (1885 of 1894)
    * - Branches under ``rtl/``
      - 90%
-     - 99.5% (822 of 826)
+     - 99.2% (856 of 863)
    * - Cover points hit in every listed build
      - 63 of 63
      - 63 of 63
