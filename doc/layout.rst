@@ -284,7 +284,7 @@ been edited after synthesis, the check of the small build ended after 27
 minutes with no answer (exit 2), where the same check on an exported commit
 proved equivalence in under a minute.
 
-Results on the netlists of commit 6accd02 (RTL 67b667f), each from the make
+Results on the netlists of commit 6205935 (RTL e0ab386), each from the make
 command in the first column with ``BLOCK=dd BUILD=large`` or ``BUILD=small``.
 
 .. list-table::
@@ -296,10 +296,10 @@ command in the first column with ``BLOCK=dd BUILD=large`` or ``BUILD=small``.
      - small, synthesized
      - small, routed
    * - ``make equiv``
-     - equivalent, 6.2 min
-     - equivalent, 4.6 min
-     - equivalent, 0.9 min
-     - equivalent, 1.8 min
+     - equivalent, 4.0 min
+     - equivalent, 6.1 min
+     - equivalent, 2.3 min
+     - equivalent, 2.1 min
    * - ``make gate-test``
      - ``shapes``, ``random`` pass
      - ``shapes``, ``random`` pass
@@ -311,7 +311,8 @@ command in the first column with ``BLOCK=dd BUILD=large`` or ``BUILD=small``.
      - pass, 408 cycles
      - pass, 408 cycles
 
-The equivalence times are wall-clock times with two threads. The equivalence
+The equivalence times are wall-clock times with two threads, on the machine
+and under the load of the layout runs above. The equivalence
 check runs with the same job as for Rousay-HSU, so glitches on the clock and
 reset nets are not checked and registers are matched freely
 (``tools/README.rst``). The gate-level runs use no cell timing.
