@@ -311,11 +311,11 @@ command in the first column with ``BLOCK=dd BUILD=large`` or ``BUILD=small``.
      - pass, 408 cycles
      - pass, 408 cycles
 
-The equivalence times are wall-clock times with two threads, on the machine
-and under the load of the layout runs above. The equivalence
-check runs with the same job as for Rousay-HSU, so glitches on the clock and
-reset nets are not checked and registers are matched freely
-(``tools/README.rst``). The gate-level runs use no cell timing.
+The equivalence times are wall-clock times with two threads, on the machine and
+under the load of the layout runs above. The equivalence check runs with the
+same job as for Rousay-HSU, so glitches on the clock and reset nets are not
+checked and registers are matched freely (``tools/README.rst``). The gate-level
+runs use no cell timing.
 
 Each check was also run once on a faulty copy of a small netlist. With one bit
 of ``axi_wdata`` left undriven, ``shapes`` failed with 639 errors. With
