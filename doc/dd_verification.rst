@@ -928,7 +928,8 @@ the other.
        the cycles before have all gone to ring r, at least one whole burst
        of them (8 beats large, 16 small)
      - large small
-     - ``throughput_table_behind`` (large seed 37, small seed 25)
+     - ``throughput_table_behind`` (large seed 37, small seed 25),
+       ``throughput_pitch`` (large)
    * - ``c_window_4k``
      - A row burst that is not the first of its stream starts on a 4 KB
        boundary, so the row's window crosses it
@@ -945,10 +946,10 @@ Some points are approximations of the event named in the requirements:
   the table as last read at each address, so a table rewritten at the same
   address by a later job between the reads and the record would be judged on
   the new entries.
-* ``c_ring_run_stall`` is hit in one run per build, by the seed of that run
-  rather than by a test written for it. In the large build ``random`` seeds
-  100 to 172 and ``throughput_table_behind`` seeds 26 to 36 miss it, so a
-  change of the RTL's timing can leave it unhit.
+* ``c_ring_run_stall`` is hit in two runs of the large build and one of the
+  small, by the seeds of those runs rather than by a test written for it. In
+  the large build ``random`` seeds 100 to 172 and ``throughput_table_behind``
+  seeds 26 to 36 miss it, so a change of the RTL's timing can leave it unhit.
 
 Coverage
 ========
@@ -991,9 +992,9 @@ Results
 -------
 
 The figures below are from ``make coverage`` as ``.ci/run`` runs it, on a
-fresh clone of commit 2d6185b with 8 jobs, over 163 runs of the engine's list
-(``largest_job`` left out). Every run passed, and the same run gave
-Rousay-HSU's figures unchanged. The RTL of that commit is the released RTL.
+fresh clone of commit 0d25b8f with 8 jobs, over 170 runs of the engine's list
+(``largest_job`` left out). Every run passed. The engine's RTL in that commit
+is that of e0ab386, its last RTL change.
 
 .. list-table::
    :header-rows: 1
@@ -1003,10 +1004,10 @@ Rousay-HSU's figures unchanged. The RTL of that commit is the released RTL.
      - Result
    * - Lines under ``rtl/dd/``
      - 90%
-     - 100.0% (1447 of 1447)
+     - 100.0% (1456 of 1456)
    * - Branches under ``rtl/dd/``
      - 90%
-     - 99.8% (613 of 614)
+     - 99.8% (615 of 616)
    * - Cover points hit in every listed build
      - every point
      - 202 of 202 (32 rows)
@@ -1014,7 +1015,8 @@ Rousay-HSU's figures unchanged. The RTL of that commit is the released RTL.
 An earlier run on 2 jobs, on the shared machine with other work running,
 took 117 seconds to compile the engine's two builds and 1,174 seconds for its
 runs between them. The longest run is ``tail_wrap`` (246 seconds, large
-build), and most take under 20 seconds.
+build), and most take under 20 seconds. In the run of the table above
+``throughput_pitch`` took 466 seconds (large) and 395 seconds (small).
 
 Proofs
 ======
