@@ -8,7 +8,7 @@ local-maximum window, and writes candidate records and a completion record per
 spectrum back over the same port. Eight job queues (four in the small build)
 share the engine under deficit round-robin with per-queue candidate quotas.
 
-This is release 1.0.1. Both builds have every feature of the requirements,
+This is release 1.0.2. Both builds have every feature of the requirements,
 pass the top-level suite, the random regression, the proofs, coverage and the
 mutant table, and are laid out whole at 2222 ps (450 MHz) with no negative
 slack at either corner. No data corruption or hang is known. The known issues
@@ -17,7 +17,7 @@ below are missed targets and limits of the checks.
 The repository also holds a second top level, the tree dedispersion engine
 `rsy_dd_top`, described in its own section below. It is the first of the
 companion blocks that the requirements list after Rousay-HSU. This is its
-release 1.0: both builds pass its suites, its proofs and coverage, and are laid
+release 1.0.1: both builds pass its suites, its proofs and coverage, and are laid
 out whole at 2222 ps with no negative slack at either corner.
 
 The RTL is Verilog-2005 and the testbench SystemVerilog. The specification is
@@ -104,8 +104,9 @@ the dedispersion engine.
 
 The test command, which `.ci/run` runs, is
 `make -k lint test elab formal mutants coverage`. The layout, netlist and
-regression targets run outside CI. On a fresh clone of commit 49d54e2, with 8
-cores and an empty home folder, `.ci/run` passed in 28 minutes 38 seconds.
+regression targets run outside CI. On a fresh clone of commit 0d25b8f, with 8
+cores and an empty home folder, `.ci/run` passed in 46 minutes 35 seconds
+while both engine layouts and the regressions ran on the same machine.
 
 ## Measured results
 
@@ -113,13 +114,14 @@ Slack is in ps at 2222 ps. WC is the slow corner and BC the fast one.
 
 | Figure | Target | Large | Small | Measured by |
 | --- | --- | --- | --- | --- |
-| Test runs (unit benches and top level) | all pass | 190 passed, 0 failed, 3 known failures | | `make test` (`test-top` and the unit suites) |
+| Test runs (unit benches and top level) | all pass | 194 passed, 0 failed, 6 known failures | | `make test` (`test-top` and the unit suites) |
 | Random multi-queue regression, seeds 1000 to 1199 | all pass | 200 of 200 passed | 200 of 200 passed | `make regress SEEDS=200 JOBS=2` |
 | Throughput, one 2^20-bin job (bins per cycle) | at least 0.95 | 0.9993 | 0.9990 | `make test-top` (`throughput`) |
 | Throughput, back-to-back 2^20-bin jobs | at least 0.95 | 0.9997 | 0.9994 | `make test-top` (`throughput_b2b`) |
 | Fairness, worst share deviation, unequal weights whose round-robin cycle is one 64-spectrum window (weights 16 12 10 8 6 5 4 3, small 32 16 10 6) | within 0.02 | 0.0000 | 0.0000 | `make test-top` (`fairness_weights`) |
 | Fairness, worst deviation over every 64-completion window, quanta 1024 512 512 256 256 256 128 128 (small 1024 512 128 128) | within 0.02 | 0.0260, missed | 0.0223, missed | `make test-top` (`fairness_window`, seed 4 large, seed 1 small) |
 | The same, quanta 1024 896 768 640 512 384 256 128 | within 0.02 | 0.0243, missed | | `make test-top` (`fairness_window`, seed 2) |
+| Wait of a backlogged queue, quantum 256 on 1,024-bin spectra, in dispatches of each other queue | at most 1 | 4, missed | 4, missed | `make test-top` (`wait_small_quantum`) |
 | Fairness, worst share deviation, mixed sizes | within 0.02 | 0.0174 | 0.0130 | `make test-top` (`fairness_mixed`) |
 | Isolation, backlogged queues, worst cut | below 5% | 1.59% | 3.17% | `make test-top` (`isolation`) |
 | Isolation, the review's sparse flooding case | below 5% | 0.96% | 2.72% | `make test-top` (`isolation_review`) |
@@ -155,6 +157,27 @@ every cycle for either slot (`dv/formal/sched/README.rst`, Charges). The random
 regression and the netlist checks are described in `doc/verification.rst`.
 
 ## Release notes
+
+Release 1.0.2 changes the register bank and the test runner:
+
+- An APB access that is still open when the synchronized reset is released,
+  because its setup phase or part of its access phase fell in reset, is
+  decoded from the held APB inputs and completes in cycle R+2 as the access
+  that the master presented (specification, Reset; `apb_reset_hold`, row S6
+  of `doc/design_review.rst`).
+- An entry of `dv/tests/known_failures.list` names the failure line it
+  expects, and a listed run that fails in any other way fails the suite
+  (`dv/tb/README.rst`, Known failures).
+- Fairness is also measured over every 64-completion window with weights
+  whose round-robin cycle does not fit a window (`fairness_window`, a listed
+  known failure), and the wait of a queue whose quantum is smaller than its
+  spectrum is stated and tested (`wait_small_quantum`).
+- The specification states the first record index of a job without records,
+  the completion order across queues, when the ERROR interrupt is set, and
+  what an ENABLE written during an abort does.
+
+Synthesis, layout, equivalence and the netlist runs were measured again for
+this release.
 
 Release 1.0.1 closes the 1.0 known issue that a deficit charge could replace
 one still waiting for its job slot. In 1.0 the scheduler kept one waiting
@@ -252,6 +275,11 @@ in 1.0.1:
   small. The test fails visibly if the stall disappears.
 - Synthesis elaboration removes logic that no output reads before it looks for
   latches, so a latch in unread logic would not be reported by `make elab`.
+- No top-level test checks that completion records of different queues are
+  written in dispatch order, or what an ENABLE written while a queue's abort is
+  in progress does, though the specification states both.
+- The wait of a queue that has been charged (C above 0 in the wait bound) is
+  not measured by any top-level test. `wait_small_quantum` writes no records.
 
 ## Tree dedispersion engine
 
@@ -311,13 +339,13 @@ design is described in `doc/dd_design.rst` and the test plan in
 Throughput is in output samples per cycle as a fraction of 2R, from a job's
 first row read to its last output B, with the memory latency uniform over 200
 to 450 cycles. Slack is in ps at 2222 ps. The RTL measured is that of commit
-67b667f, the engine's last RTL change.
+e0ab386, the engine's last RTL change.
 
 | Figure | Target | Large | Small | Measured by |
 | --- | --- | --- | --- | --- |
-| Top-level tests, both builds | all pass | 165 passed, 0 failed | | `make test` (`test-dd`) |
-| Unit benches, both builds | all pass | 125 passed, 0 failed | | `make test` (`test-dd-job` and the other five) |
-| Checker self-test, one planted fault per top-level assertion | every fault reported | 57 of 57 | | `make test` (`test-dd-checkers`) |
+| Top-level tests, both builds | all pass | 172 passed, 0 failed | | `make test` (`test-dd`) |
+| Unit benches, both builds | all pass | 127 passed, 0 failed | | `make test` (`test-dd-job` and the other five) |
+| Checker self-test, one planted fault per top-level assertion | every fault reported | 58 of 58 | | `make test` (`test-dd-checkers`) |
 | Random regression, 200 seeds per build of `random`, `random_start` and `random_faults` | all pass | 600 of 600 | 600 of 600 | `make regress-dd SEEDS=200` |
 | Outputs against the bit-exact model | exact | exact | exact | `make test` (every test) |
 | Chains over all levels of C = 256 against the NumPy direct sum | exact | exact | exact | `make test` (`chains`) |
@@ -327,18 +355,19 @@ to 450 cycles. Slack is in ps at 2222 ps. The RTL measured is that of commit
 | The same with 8-bit rows and the stalls | at least 0.90 | 0.962 | 0.981 | `make throughput-dd SEEDS=5` (`throughput_narrow_stall`) |
 | Next job's first row AR after the previous completion's B | within 32 cycles | 14 | 14 | `make throughput-dd SEEDS=5` (`start_gap`) |
 | The same for a table job, whose first table AR comes 9 cycles after its descriptor's last beat | within 32 cycles | 17 | 17 | `make throughput-dd SEEDS=5` (`start_gap_table`) |
+| Throughput at every 64-byte residue of `OUT_PITCH` modulo 512, on 16-bit rows without stalls and on 8-bit rows with the stalls, lowest over 5 seeds | at least 0.90 | 0.950 | 0.957 | `make throughput-dd SEEDS=5` (`throughput_pitch`) |
 | Table jobs at T_out = 256 against the same jobs without a table (below), lowest over 5 seeds | at least 0.95 of their rate | 0.987 | 0.990 | `make throughput-dd SEEDS=5` (`throughput_table`, `throughput_table_behind`) |
 | Line, branch and cover-point coverage of `rtl/dd/`, both builds together | 90%, every cover point | lines 100.0%, branches 99.8% (1 branch missed), 202 of 202 cover points | | `make coverage` (`coverage-dd`) |
 | Proofs (small build, unbounded unless a depth is given) | pass | 20 of 20 pass: 13 proofs unbounded, the ring wait bounded at 20 cycles, 6 cover runs reached | | `make formal` |
 | Mutants of the engine's units | all killed, at most two waived | 26 killed, 3 proved equivalent, 1 waived | | `make mutants` |
-| Synthesis, worst setup slack at WC | 0 or more | +202.0 | +213.0 | `make synth BLOCK=dd`, `make synth-small BLOCK=dd` |
-| Synthesis, area and cells (registers) | | 108,722 um2, 302,982 (80,062) | 50,108 um2, 121,764 (31,046) | the same |
-| Layout, setup WNS and TNS at WC | 0 or more | +285.8, 0.0 | +515.1, 0.0 | `make pnr BLOCK=dd BUILD=large`, `BUILD=small` |
-| Layout, hold WNS and TNS at WC | 0 or more | +59.4, 0.0 | +61.5, 0.0 | the same |
-| Layout, setup WNS and TNS at BC | 0 or more | +1027.1, 0.0 | +1056.2, 0.0 | the same |
-| Layout, hold WNS and TNS at BC | 0 or more | +17.0, 0.0 | +17.8, 0.0 | the same |
-| Layout, area, utilization and cells (macros) | | 114,806 um2, 47%, 346,436 (42) | 52,881 um2, 47%, 139,698 (21) | the same |
-| Layout, routed nets, router DRC violations, wiring faults | every net, 0, 0 | 360,488 of 360,488, 0, 0 | 146,682 of 146,682, 0, 0 | the same |
+| Synthesis, worst setup slack at WC | 0 or more | +141.8 | +198.2 | `make synth BLOCK=dd`, `make synth-small BLOCK=dd` |
+| Synthesis, area and cells (registers) | | 108,745 um2, 303,027 (80,064) | 50,104 um2, 122,519 (31,048) | the same |
+| Layout, setup WNS and TNS at WC | 0 or more | +204.9, 0.0 | +542.8, 0.0 | `make pnr BLOCK=dd BUILD=large`, `BUILD=small` |
+| Layout, hold WNS and TNS at WC | 0 or more | +58.8, 0.0 | +58.3, 0.0 | the same |
+| Layout, setup WNS and TNS at BC | 0 or more | +948.0, 0.0 | +1095.5, 0.0 | the same |
+| Layout, hold WNS and TNS at BC | 0 or more | +18.8, 0.0 | +19.3, 0.0 | the same |
+| Layout, area, utilization and cells (macros) | | 115,304 um2, 47%, 351,464 (42) | 52,756 um2, 47%, 139,474 (21) | the same |
+| Layout, routed nets, router DRC violations, wiring faults | every net, 0, 0 | 365,516 of 365,516, 0, 0 | 146,458 of 146,458, 0, 0 | the same |
 | Routed and synthesized netlists equal to the RTL | proved | equivalent | equivalent | `make equiv BLOCK=dd BUILD=... [NETLIST=...]` |
 | Netlist runs top-level tests | pass | `shapes`, `random` pass, synthesized and routed | the same | `make gate-test BLOCK=dd BUILD=... [NETLIST=...]` |
 | Netlist from X leaves reset with every control output known | pass | pass, synthesized and routed | the same | `make gate-reset BLOCK=dd BUILD=... [NETLIST=...]` |
@@ -360,6 +389,26 @@ their depths and the rules they assume of the units around them are listed in
 property also runs as a concurrent assertion in every engine test.
 
 ### Release notes
+
+Release 1.0.1 changes the output buffer, the job unit and the register bank:
+
+- The output buffer places rows p and p + 4 in different banks, and the
+  output scheduler issues the bursts of one beat by bank row, then bank, so
+  that no legal `OUT_PITCH` keeps the W reads on one bank. Every 64-byte
+  residue of the pitch modulo 512 meets the Performance targets
+  (`throughput_pitch`, `out:rate_pitch`, row C13 of `doc/design_review.rst`).
+- No job starts after the PREADY cycle of a CTRL write that clears ENABLE or
+  sets ABORT (`start_enable_clear`, row C14).
+- No table AR of a descriptor discarded by an abort, a ring register write or
+  `DESC_TAIL` is first offered after the cycle after the write's PREADY cycle,
+  as the specification states under Controls (`table_discard`, row C15). Every
+  `DESC_TAIL` write delays by a cycle a held descriptor's first table AR that
+  falls due two cycles after its PREADY cycle.
+- The specification states the completion record's cycle count as A - S and
+  puts INVALID in the status order.
+
+Synthesis, layout, equivalence and the netlist runs were measured again for
+this release.
 
 Release 1.0 is the engine's first release. Since its first landing it has
 gained its coverage, proofs, layout and netlist checks, and these fixes:
@@ -401,7 +450,7 @@ gained its coverage, proofs, layout and netlist checks, and these fixes:
   free ring slot only at the top level, and a ring write after an error beat
   only by the return unit bench.
 - At T_out = 256 a pass sustains only about 0.48 (large) and 0.50 (small) of
-  2R (`throughput_table`), against 0.96 at T_out = 4,096. The specification
+  2R (`make throughput-dd SEEDS=5`, `throughput_table`), against 0.96 at T_out = 4,096. The specification
   sets its targets at T_out = 4,096 only. Short row windows fill 512-byte
   bursts only partly, so the outstanding reads cover less of the memory
   latency.
@@ -436,6 +485,25 @@ gained its coverage, proofs, layout and netlist checks, and these fixes:
   `dv/mutants/README.rst` explains. The proofs of m43 and m46 assume that the
   table reader's buffer macros give the same read data in both copies, and
   that its unreset burst order list starts equal.
+- No checker asserts the output scheduler's issue order. The rate tests guard
+  it, but in the large build the bank map alone meets the targets, so a change
+  of the order there would go unnoticed. At odd pitch residues in the large
+  build each round holds two rows of one bank, so two 8-beat bursts of one
+  bank follow each other, and at the end of a super-group one bank can be read
+  for up to 23 beats (large) or 30 (small). The lowest rate measured over the
+  residues is given above (`throughput_pitch`).
+- The output slot proof (`out_slot`) leaves the data free, so it does not
+  check which row's beat is written into a slot. The unit bench's data compare
+  checks the writer's bank map.
+- The last cycle in which a discarded descriptor's table AR can be first
+  offered (P+1) is checked at the ports by `table_discard` alone. The
+  top-level assertions `a_table_in_job` and `a_table_address` follow the
+  preview of the held descriptor, which the job unit's assertions tie to the
+  write. No top-level test places a `DESC_TAIL` write that leaves a held table
+  descriptor posted and delays its first table AR.
+- No directed test aborts an invalid descriptor while it runs.
+  `random_faults` requires status ABORTED for such a job but does not count
+  how often its aborts meet one.
 - The equivalence check of the engine runs with the same job as Rousay-HSU's,
   so glitches on the clock and reset nets are not checked, and a fault that
   only a long input sequence reaches may take the check's whole budget before
