@@ -399,11 +399,11 @@ Release 1.0.1 changes the output buffer, the job unit and the register bank:
   (`throughput_pitch`, `out:rate_pitch`, row C13 of `doc/design_review.rst`).
 - No job starts after the PREADY cycle of a CTRL write that clears ENABLE or
   sets ABORT (`start_enable_clear`, row C14).
-- No table AR of a descriptor discarded by an abort, a ring register write or
-  `DESC_TAIL` is first offered after the cycle after the write's PREADY cycle,
-  as the specification states under Controls (`table_discard`, row C15). Every
-  `DESC_TAIL` write delays by a cycle a held descriptor's first table AR that
-  falls due two cycles after its PREADY cycle.
+- No table AR of a held descriptor discarded by an abort, a ring register
+  write or `DESC_TAIL` is first offered after cycle P+1, P being the write's
+  PREADY cycle, as the specification states under Controls (`table_discard`,
+  row C15). Every `DESC_TAIL` write delays by a cycle a held descriptor's
+  first table AR that falls due in P+2.
 - The specification states the completion record's cycle count as A - S and
   puts INVALID in the status order.
 
@@ -450,8 +450,8 @@ gained its coverage, proofs, layout and netlist checks, and these fixes:
   free ring slot only at the top level, and a ring write after an error beat
   only by the return unit bench.
 - At T_out = 256 a pass sustains only about 0.48 (large) and 0.50 (small) of
-  2R (`make throughput-dd SEEDS=5`, `throughput_table`), against 0.96 at T_out = 4,096. The specification
-  sets its targets at T_out = 4,096 only. Short row windows fill 512-byte
+  2R (`make throughput-dd SEEDS=5`, `throughput_table`), against 0.96 at
+  T_out = 4,096. The specification sets its targets at T_out = 4,096 only. Short row windows fill 512-byte
   bursts only partly, so the outstanding reads cover less of the memory
   latency.
 - A ring write always wins the ring's RAM port, so a run of back-to-back R
