@@ -60,7 +60,9 @@ COVERAGE_PLAN := doc/verification.rst
 COVERAGE_DD_PLAN := doc/dd_verification.rst
 COVERAGE_DD_WAIVERS :=
 # tests of the engine's list that the coverage run leaves out (make test-dd runs them)
-COVERAGE_DD_SKIP := largest_job
+COVERAGE_DD_SKIP := largest_job throughput_pitch stop_table tail_wrap
+# long runs of Rousay-HSU's lists that the coverage run leaves out (make test runs them)
+COVERAGE_SKIP := throughput throughput_b2b isolation isolation_review
 FORMAL_TIMEOUT ?= 1800
 FORMAL_JOBS ?= $(JOBS)
 
@@ -186,7 +188,11 @@ coverage: tool-check regs-sv
 coverage-top: tool-check regs-sv
 	rm -rf $(BUILD_DIR)/coverage
 	mkdir -p $(BUILD_DIR)/coverage
-	cat $(COVERAGE_LISTS) > $(BUILD_DIR)/coverage/tests.list
+	for name in $(COVERAGE_SKIP); do \
+	  grep -q "^$$name " $(COVERAGE_LISTS) || { echo "$$name is not in $(COVERAGE_LISTS)" >&2; exit 1; }; \
+	done
+	cat $(COVERAGE_LISTS) | awk -v skip='$(COVERAGE_SKIP)' 'BEGIN { count = split(skip, names); \
+	  for (n = 1; n <= count; n++) left[names[n]] = 1 } !($$1 in left)' > $(BUILD_DIR)/coverage/tests.list
 	status=0; \
 	$(PYTHON) dv/scripts/run_tests.py --tests $(BUILD_DIR)/coverage/tests.list --known $(KNOWN_LIST) \
 	  --out $(BUILD_DIR)/coverage --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \

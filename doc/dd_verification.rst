@@ -975,12 +975,16 @@ not hold also fail it. No line is waived (``COVERAGE_DD_WAIVERS`` is empty),
 so the figures below count every line and branch. The data of each run stays
 in ``build/coverage-dd/<test>_<build>_<seed>/coverage.dat``.
 
-``largest_job`` is left out of the coverage run (``COVERAGE_DD_SKIP``) and is
-run by ``make test-dd`` as before. Its one job of the build's largest L runs
-for millions of cycles, and the unoptimized coverage build had not finished
-either build's run after 265 seconds, against 1 to 20 seconds for most
-tests. The list without it reaches every line of ``rtl/dd/`` and every cover
-point in both builds.
+Four tests are left out of the coverage run (``COVERAGE_DD_SKIP``) to keep
+the CI run short, and ``make test-dd`` runs them as usual. ``largest_job``
+runs one job of the build's largest L for millions of cycles, and the
+unoptimized coverage build had not finished either build's run after 265
+seconds. ``throughput_pitch``, ``stop_table`` and ``tail_wrap`` took 180 to
+451 seconds a run in the coverage build, against 1 to 20 seconds for most
+tests. Merging the data of a full run of commit 0d25b8f without those three
+gave the same lines, branches and cover points as with them, and the list
+without all four reaches every line of ``rtl/dd/`` and every cover point in
+both builds.
 
 One branch is not hit. In ``rtl/dd/out/rsy_dd_out_sched.v`` the last
 ``else`` of the AW valid flags (no start, no record, no free cycle and

@@ -666,7 +666,9 @@ Reading the results
 ``coverage-dd`` for the dedispersion engine, which its own test plan
 describes, and ends with the figure line of each. ``coverage-top`` compiles
 both builds in Verilator with line, branch and user coverage, runs every line
-of the three test lists, merges the data and prints three parts:
+of the three test lists but the long runs of ``throughput``,
+``throughput_b2b``, ``isolation`` and ``isolation_review`` (``COVERAGE_SKIP``,
+which ``make test`` runs as usual), merges the data and prints three parts:
 
 * the result of every run, as in ``make test``,
 * lines and branches of every file under ``rtl/`` but ``rtl/dd/`` (the SRAM
@@ -690,8 +692,10 @@ Results
 =======
 
 The figures below are from ``make coverage`` over the three test lists on
-commit 6205935, 112 runs. Each of the six known failures runs to its end and
-adds its data like any other run.
+commit 0d25b8f, 112 runs, before the four long tests were left out. Merging the
+data of the same runs without those eight gave the same lines, branches and
+cover points. Each of the six known failures runs to its end and adds its data
+like any other run.
 
 .. list-table::
    :header-rows: 1
