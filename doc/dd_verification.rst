@@ -996,9 +996,10 @@ Results
 -------
 
 The figures below are from ``make coverage`` as ``.ci/run`` runs it, on a
-fresh clone of commit 0d25b8f with 8 jobs, over 170 runs of the engine's list
-(``largest_job`` left out). Every run passed. The engine's RTL in that commit
-is that of e0ab386, its last RTL change.
+fresh clone of commit 85d7f97 with 8 jobs, over 161 runs of the engine's list
+(the four tests above left out). Every run passed, and a run of commit 0d25b8f
+over 170 runs, with only ``largest_job`` left out, gave the same figures. The
+engine's RTL in both commits is that of e0ab386, its last RTL change.
 
 .. list-table::
    :header-rows: 1
@@ -1016,11 +1017,8 @@ is that of e0ab386, its last RTL change.
      - every point
      - 202 of 202 (32 rows)
 
-An earlier run on 2 jobs, on the shared machine with other work running,
-took 117 seconds to compile the engine's two builds and 1,174 seconds for its
-runs between them. The longest run is ``tail_wrap`` (246 seconds, large
-build), and most take under 20 seconds. In the run of the table above
-``throughput_pitch`` took 466 seconds (large) and 395 seconds (small).
+Most runs of the coverage build take under 20 seconds. The longest ones are
+left out, as given above.
 
 Proofs
 ======

@@ -691,11 +691,10 @@ adds no hits. The coverage data of each run stays in
 Results
 =======
 
-The figures below are from ``make coverage`` over the three test lists on
-commit 0d25b8f, 112 runs, before the four long tests were left out. Merging the
-data of the same runs without those eight gave the same lines, branches and
-cover points. Each of the six known failures runs to its end and adds its data
-like any other run.
+The figures below are from ``make coverage`` as ``.ci/run`` runs it on a fresh
+clone of commit 85d7f97, 103 runs. A run of commit 0d25b8f with the four long
+tests included, 112 runs, gave the same figures. Each of the six known
+failures runs to its end and adds its data like any other run.
 
 .. list-table::
    :header-rows: 1

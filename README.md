@@ -104,9 +104,8 @@ the dedispersion engine.
 
 The test command, which `.ci/run` runs, is
 `make -k lint test elab formal mutants coverage`. The layout, netlist and
-regression targets run outside CI. On a fresh clone of commit 0d25b8f, with 8
-cores and an empty home folder, `.ci/run` passed in 46 minutes 35 seconds
-while both engine layouts and the regressions ran on the same machine.
+regression targets run outside CI. On a fresh clone of commit 85d7f97, with 8
+cores and an empty home folder, `.ci/run` passed in 35 minutes 9 seconds.
 
 ## Measured results
 
