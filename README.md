@@ -91,7 +91,7 @@ the dedispersion engine.
 | `make elab` | Synthesis elaboration of both builds of both blocks: no latch, loop, undriven or multiply driven net |
 | `make formal` | Every proof of `dv/formal/`: Rousay-HSU's ring, arbiter and scheduler, and the engine's rings, output order, job order and progress |
 | `make mutants` | Every deliberate test bug of `dv/mutants/mutants.tsv` against its test or proof |
-| `make coverage` | The top-level suites of both blocks in Verilator: line, branch and cover-point coverage, a figure per block |
+| `make coverage` | The top-level suites of both blocks in Verilator, less their longest runs: line, branch and cover-point coverage, a figure per block |
 | `make regress SEEDS=N` | N seeds per build of the random multi-queue test `random_queues` |
 | `make regress-dd SEEDS=N`, `make throughput-dd SEEDS=N` | N seeds per build of the dedispersion engine's random tests, and of its performance tests with the lowest, mean and highest figure (outside CI) |
 | `make synth`, `make synth-small` | Full-size synthesis at 2222 ps on ASAP7 (`BLOCK=dd` for the dedispersion engine) |
